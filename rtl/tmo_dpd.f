@@ -1,0 +1,9 @@
++incdir+include
+tmo_rst_sync.v
+tmo_in.v
+tmo_bfg.v
+tmo_cnv.v
+tmo_out.v
+tmo_csr.v
+tmo_adp_none.v
+tmo_dpd.v
