@@ -101,3 +101,7 @@ localparam [1:0]   TMO_REJ_ORDER    = 2'd3;
 
 // EVENT COUNTS PER CLOCK (one bit per lane)
 localparam integer TMO_CNT_W        = 32;
+
+// QUEUE CHECK TIMING (clocks from acceptance to verdict)
+localparam integer TMO_PUSH_CLK     = 3;
+localparam integer TMO_SYNC_CLK     = 3;

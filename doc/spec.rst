@@ -1,0 +1,390 @@
+Tomelloso-DPD specification
+===========================
+
+Tomelloso-DPD predistorts one transmit path of a 5G NR radio unit. It takes
+983.04 Msps complex baseband from the channel filters as two samples per
+clock at 491.52 MHz, applies a generalized memory polynomial with 47 complex
+coefficients, and hands the result to the JESD204 transport exactly 32 clocks
+later. A queue of bank swaps, each tagged with a sample index, changes the
+coefficients at an exact sample. The adaptation side captures the transmit
+reference and the observation receiver's output, aligns them and runs a
+complex LMS that writes the shadow coefficient bank.
+
+Ports, registers and the outcome of colliding requests are in
+``doc/interface.rst``. This document gives the arithmetic and the rules that a
+bit-true model follows. Every width and constant named here has the same name
+in ``rtl/include/tmo_defs.vh`` and ``rtl/include/tmo_regs.vh``.
+
+Units
+-----
+
+.. code-block:: text
+
+                  +--------+   +---------+   +---------+   +---------+
+   s_axis_tx ---->| tmo_in |-->| tmo_bfg |-->| tmo_cnv |-->| tmo_out |----> m_axis_tx
+   sync, tx_on -->| stage 1|   | 2 .. 18 |   | 19 .. 27|   | 28 .. 32|
+                  +--------+   +---------+   +---------+   +---------+
+                   |  ^ swap queue, bank tags    ^ banks       ^ bypass, gain
+                   |  |                          |             |  (delayed from stage 1)
+   s_axis_obs --> tmo_cap --> tmo_aln --> tmo_lms -----------+
+                   ^                              |
+   s_axil <-----> tmo_csr <-----------------------+
+
+======== =====================================================================
+Unit     Job
+======== =====================================================================
+tmo_in   input register, 64-bit sample counter, tx_on alignment, swap queue,
+         per-lane bank and bypass tags, bank lock
+tmo_bfg  CORDIC envelope, power tree, per-order shifts, basis multiplies, tap
+         and envelope histories, cross terms
+tmo_cnv  two coefficient banks, per-lane coefficient registers, three-multiply
+         complex products, adder trees, convergent rounding
+tmo_out  bypass select, real output gain, saturation, tx_on zeroing
+tmo_csr  AXI4-Lite registers, status, interrupt, host access rules
+tmo_cap  capture of 4,096 reference and observation samples
+tmo_aln  coarse and fine delay, Farrow interpolator, gain and phase
+tmo_lms  adaptation sequencer, whitened complex LMS, write-back
+======== =====================================================================
+
+Samples and lanes
+-----------------
+
+A beat carries two samples. Lane 0 (bits 31:0) is the earlier sample and lane 1
+(bits 63:32) the later one. Within a lane, bits 15:0 hold I and bits 31:16 hold
+Q, both two's complement S16. We write ``x`` for the complex input sample in
+integer units and ``r = |x| / 2^15`` for its normalized magnitude, which can
+reach sqrt(2) for a corner input.
+
+Every stage register advances on every clock and carries a valid bit. The
+histories (memory taps, envelopes, tx_on) advance only when a valid beat
+passes the stage that holds them, so a gap in the input is invisible to the
+polynomial.
+
+Transmit path
+-------------
+
+Stage budget
+~~~~~~~~~~~~
+
+The stage number counts registers from the input register (stage 1) to the
+output register (stage 32). A beat accepted at edge t is presented on
+``m_axis_tx`` after edge t+31 and sampled by the transport at edge t+32. Every
+multiply has a stage of its own and no stage holds more than one
+carry-propagate add.
+
+====== ======== =========================================================
+Stage  Unit     Work
+====== ======== =========================================================
+1      tmo_in   input register, indices, bank and bypass tags, settings
+2      tmo_bfg  rotation into the right half plane
+3-11   tmo_bfg  nine CORDIC vectoring iterations
+12     tmo_bfg  CORDIC gain multiply, ``A = |x|`` as U16
+13     tmo_bfg  ``|x|^2``
+14     tmo_bfg  ``|x|^3`` and ``|x|^4``
+15     tmo_bfg  ``|x|^5`` and ``|x|^6``
+16     tmo_bfg  per-order shift and saturation to U18
+17     tmo_bfg  basis multiplies (tap 0 and cross terms)
+18     tmo_bfg  basis saturation to S18 and data-side sum ``a+b``
+19     tmo_cnv  three real multiplies per complex term
+20     tmo_cnv  recombination, two LSBs dropped
+21-23  tmo_cnv  three adder levels inside each term slice
+24-26  tmo_cnv  three adder levels across slices and the identity term
+27     tmo_cnv  convergent rounding and saturation to S16 at two input LSBs
+28     tmo_out  bypass select into S17 at input scale
+29     tmo_out  output gain multiply
+30     tmo_out  rounding add
+31     tmo_out  saturation to S16, tx_on and TX_EN zeroing
+32     tmo_out  output register
+====== ======== =========================================================
+
+Envelope
+~~~~~~~~
+
+Stage 2 reflects the sample into the right half plane, ``X0 = |I| << 3`` and
+``Y0 = Q << 3``, as signed 22-bit words (three guard bits). Stages 3 to 11
+run the iterations ``i = 0 .. 8``::
+
+    if Y >= 0:  X' = X + (Y >>> i);  Y' = Y - (X >>> i)
+    else:       X' = X - (Y >>> i);  Y' = Y + (X >>> i)
+
+``>>>`` is an arithmetic shift (floor). Stage 12 removes the CORDIC gain
+K9 = 1.6467560702 with one multiply and a bit select::
+
+    A = (X9 * 39797) >> 19            U16, A = r * 2^15
+
+The powers are formed from ``E1 = A << 2`` (U18, ``r * 2^17``). Each order k
+has a wide value ``W_k`` (U34, ``r^k * 2^(33 - h_k)``) with the headroom
+``h = 0, 1, 1, 2, 2, 3`` for k = 1 to 6, and the tree multiplies only 18-bit
+operands ``R_k = W_k >> 16``::
+
+    W1 = E1 << 16
+    W2 = (E1 * E1) >> 2               stage 13
+    W3 = (R2 * E1) >> 1               stage 14
+    W4 = (R2 * R2) >> 1               stage 14
+    W5 = (R4 * E1) >> 1               stage 15
+    W6 = (R4 * R2) >> 1               stage 15
+
+``E1`` and ``R2`` are delayed to line up with the later products. Every shift
+is a bit select, so the tree holds no add.
+
+Stage 16 applies the per-order shift ``s_k`` (0 to 15, register SHIFT)::
+
+    P_k = sat_U18( W_k >> (16 - s_k) )        P_k ~ r^k * 2^(17 - h_k + s_k)
+
+A lane counts as saturated in a clock when any of its six orders saturates.
+Saturated lanes of valid beats are counted in SAT_BFG.
+
+Basis
+~~~~~
+
+The polynomial order is k = 0 to 6 and the memory tap m = 0 to 4. With
+``x(n)`` the sample of index n:
+
+* aligned terms, 35 of them: ``x(n-m) |x(n-m)|^k``;
+* cross terms, 12 of them: ``x(n-2) |x(n-2-l)|^k`` for k = 1 to 3 and
+  l = -2, -1, +1, +2. The signal comes from the centre tap, so the leading
+  envelopes (l < 0) are those of samples n and n-1.
+
+Stage 17 forms the tap-0 products ``x(n) * P_k(n)`` (I and Q separately,
+S16 x U18) and the cross products ``x(n-2) * P_k(n-2-l)`` from the sample and
+envelope histories. Stage 18 saturates::
+
+    b_k = sat_S18( (x * P_k) >> 17 )       k >= 1, each component
+    b_0 = x << 2
+
+and forms the data-side sum ``g = b_re + b_im`` (S19). An aligned term at tap
+m is the tap-0 term of sample n-m, taken from a history of basis values that
+advances with valid beats, so each aligned term costs two real multiplies per
+sample. Histories reset to zero.
+
+Coefficient order
+~~~~~~~~~~~~~~~~~
+
+========== ============================== ==========================
+Index      Term                           Count
+========== ============================== ==========================
+7m + k     aligned, tap m, order k        35 (m = 0..4, k = 0..6)
+35 + 4(k-1) + j   cross, order k, l = (-2, -1, +1, +2)[j]   12
+========== ============================== ==========================
+
+Without cross terms (CROSS_EN = 0) the basis has indices 0 to 34. The
+coefficient addresses 35 to 46 then read as zero and ignore writes.
+
+Convolution
+~~~~~~~~~~~
+
+A coefficient is S18 with 16 fractional bits, ``c + jd``. The bank stores
+``c``, ``d``, ``c + d`` and ``d - c`` (S19), the sums being formed when the
+coefficient is written. For basis ``a + jb`` with ``g = a + b``, stage 19
+forms::
+
+    k1 = c * g        k2 = a * (d - c)        k3 = b * (c + d)      S37 each
+
+and stage 20 the real and imaginary products with two LSBs dropped::
+
+    p_re = (k1 - k3) >>> 2          p_im = (k1 + k2) >>> 2          S36
+
+Dropping the two bits keeps the worst case sum of 47 full-scale products
+(about 2^38.6) inside the 40-bit accumulator. The identity term is
+``x << 16``. Stages 21 to 26 add the 47 products and the identity term in a
+tree, exactly (no rounding, no wrap). Stage 27 rounds to two input LSBs with
+round-half-to-even and saturates::
+
+    acc = x << 16 + sum_i p_i                           S40
+    q   = acc >>> 17, rem = acc[16:0]
+    q   = q + 1  if rem > 2^16, or rem == 2^16 and q is odd
+    y   = sat_S16(q)                                    LSB = 2 input LSBs
+
+A lane counts as saturated when I or Q saturates. Saturated lanes of valid
+beats are counted in SAT_CNV. The tree adds in any order, since it is exact.
+
+With all coefficients zero, ``y = x / 2`` rounded to even, so the output
+loses the input LSB (an error below -90 dBFS). Bypass passes the input
+exactly.
+
+Each lane has a coefficient register in front of its multipliers. It loads
+the whole bank named by the lane's bank tag one stage ahead of the multiply,
+so every output sample uses exactly one bank.
+
+Output
+~~~~~~
+
+Stage 28 widens to S17 at input scale, ``w = y << 1``, or takes the delayed
+input sign-extended, ``w = x``, when the lane's bypass tag is set. Stage 29
+multiplies by the gain ``G`` (OUT_GAIN, U2.14, 16384 is one). Stages 30 and
+31 round half up and saturate::
+
+    o = sat_S16( (w * G + 2^13) >>> 14 )
+
+The output sample is zero when the lane's aligned tx_on is low or the beat's
+TX_EN was clear. A lane counts as saturated when I or Q saturates, whether or
+not it is then zeroed. Saturated lanes of valid beats are counted in SAT_OUT.
+``m_axis_tx_tvalid`` is the valid bit of stage 32, so gaps in the input come
+out as gaps 32 clocks later.
+
+Settings sampled with the beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TX_EN, BYPASS, OUT_GAIN, SHIFT and TXON_DLY are sampled by tmo_in with each
+accepted beat and travel with it, so a change never splits a beat and the
+model applies each setting per beat. A beat accepted at edge t uses the
+values written at edges up to t-1. SYNC_LOAD is taken one clock later: a beat
+at edge t uses the value written at edges up to t-2.
+
+Double-precision model
+~~~~~~~~~~~~~~~~~~~~~~
+
+The reference for the NMSE target uses the same integer coefficients and
+settings and no quantization::
+
+    B_k(n) = x(n) r(n)^k 2^(s_k - h_k - 2)      k >= 1,   B_0(n) = x(n)
+    u(n)   = x(n) + sum_i (c_i / 2^16) B_i(n)
+    o(n)   = u(n) G / 2^14
+
+with the taps and cross terms built from ``B`` as above. The target is an
+NMSE of the RTL output against ``o(n)`` of -65 dB or better, for OFDM clipped
+to 8 dB PAPR, with the shifts chosen so that no order saturates.
+
+Ingress and timing
+------------------
+
+Sample counter
+~~~~~~~~~~~~~~
+
+The running count C is the index of the next sample to enter. It is zero
+after reset. A beat accepted at edge t gets lane indices ``i0`` and
+``i0 + 1`` and advances the count::
+
+    i0 = L if a sync applies to this beat, else C
+    C  = i0 + 2                                   modulo 2^64
+
+L is the SYNC_LOAD value. A sync applies to a beat when ``sync`` is high at
+the beat's edge, or when ``sync`` was high at an edge since the previous
+accepted beat at which no beat was accepted. A held sync is applied once,
+however many pulses arrived. A sync moves the count when L differs from C.
+The counter is split in halves so that no stage holds a 64-bit add.
+
+tx_on alignment
+~~~~~~~~~~~~~~~
+
+``tx_on`` is sampled with each accepted beat and belongs to both of its
+samples. The aligned tx_on of sample n is the raw tx_on of sample n - D, where
+D is TXON_DLY (0 to 255 samples). Samples before the first one after reset
+count as tx_on low, so the output is zero until the history fills.
+
+Gap flag
+~~~~~~~~
+
+A beat accepted at edge t carries a gap flag when no beat was accepted at
+edge t-1. The first beat after reset carries it. tmo_cap uses it to reject a
+block with a transmit gap.
+
+Bank swaps
+----------
+
+Queue
+~~~~~
+
+The swap queue holds up to four entries, each a target bank, a 64-bit sample
+index and a source (host, engine or revert). The host pushes through
+SWAP_PUSH and tmo_lms through its own port. Only one push is checked at a
+time; when both wait in one clock, the host push goes first.
+
+A push accepted at edge e is checked against the count C after edge e and
+gets its verdict at edge e+3 (TMO_PUSH_CLK), when an accepted entry becomes
+part of the queue. The distance ``d(a, b)`` is the 64-bit difference
+``a - b`` modulo 2^64 read as signed, so the counter wrap needs no special
+case. A push is rejected, in this order of precedence:
+
+1. FULL, when the queue holds four entries in the clock before the verdict
+   edge (an entry that fires at the verdict edge does not make room);
+2. LEAD, when ``d(idx, C) < 64`` (TMO_MIN_LEAD);
+3. ORDER, when the queue held an entry at the start of the check and
+   ``d(idx, tail) < 2``.
+
+Two entries therefore never fall in one beat.
+
+Firing
+~~~~~~
+
+The entry at the head fires on a beat accepted at edge t, with no sync moving
+the count and no sync check pending, when its index equals ``i0`` (lane 0) or
+``i0 + 1`` (lane 1). On a lane-0 match both lanes carry the new bank. On a
+lane-1 match lane 0 carries the old bank and lane 1 the new one. The entry
+leaves the queue at edge t and the next entry is at the head for the beat at
+edge t+1. A swap to the bank already active is legal and changes only the
+queue. The bank tags of a beat always name the active bank after any swap in
+it, and every later beat carries the new bank until the next swap.
+
+Sync rule
+~~~~~~~~~
+
+A sync that moves the count to L at edge t starts a check that ends at edge
+t+3 (TMO_SYNC_CLK). No entry fires on the beat of the sync or while the check
+is pending. At the end of the check:
+
+* every engine entry is dropped, since the engine abandons its block anyway;
+* a revert entry is moved to ``L + 64``;
+* every host entry with ``d(idx, L) < 64``, or with ``d(idx, L) < 66`` behind
+  a moved revert entry, is dropped.
+
+Each dropped entry sets SWAP_LATE. A sync that moves the count again while a
+check is pending restarts it with the new L. A push whose check is running
+when a sync moves the count starts its check again against the new count, so
+it cannot enter the queue already late. A sync that reloads the running count
+changes nothing.
+
+Flushes
+~~~~~~~
+
+A write of SWAP_CTRL.FLUSH removes every host entry. Clearing the adaptation
+enable removes every engine entry and cancels an engine push in check; a
+revert entry stays. An entry that fires at the edge of a flush takes effect.
+
+Bank lock
+~~~~~~~~~
+
+A bank is locked while it is active at ingress, for TMO_DRAIN_CLK = 20 clocks
+after it stops being active (its samples are still upstream of the
+coefficient registers), while a queue entry targets it, and while a push that
+targets it is in check. A host write to a locked bank is refused with SLVERR
+and sets COEF_REFUSED. tmo_cnv drops any write to a locked bank as well. A
+host write to the shadow bank while a swap to it is pending is therefore
+refused, and the swap fires with the contents the bank had when it was queued.
+
+Reset
+-----
+
+There is one clock and one reset. ``rst_n`` is asserted asynchronously and
+released through a two-flop synchronizer. Reset clears all control state,
+both coefficient banks, the queue, the histories and the counters, and loads
+the register reset values, so the block leaves reset as a pass-through
+(TX_EN set, zero coefficients, gain one) with an empty queue and count zero.
+Until the synchronized release no port accepts a transfer:
+``s_axis_tx_tready``, ``s_axis_obs_tready``, ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are low, and they rise in the clock
+after the release. Beats in the pipeline when reset is asserted are lost and
+``m_axis_tx_tvalid`` is low until new beats come through. An AXI4-Lite
+transaction in flight is abandoned. Clearing the adaptation enable acts as
+the engine's own reset and leaves the transmit path and the banks alone.
+
+Build options
+-------------
+
+========== ======= ==========================================================
+Parameter  Default Effect when 0
+========== ======= ==========================================================
+CROSS_EN   1       35 terms, cross products and their banks not built
+ADP_EN     1       tmo_cap, tmo_aln, tmo_lms and their RAMs not built
+========== ======= ==========================================================
+
+The latency is 32 clocks in every build. FEATURES reports what is built.
+
+Adaptation side
+---------------
+
+The adaptation engine works one capture block at a time and owns the shadow
+bank and the swap queue while it is busy. The rules that the transmit path
+already enforces for it are above (engine pushes, revert entries, flushes and
+the lock). The capture, alignment and LMS arithmetic is specified with those
+units.
