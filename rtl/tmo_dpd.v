@@ -43,6 +43,7 @@ module tmo_dpd #(
   `include "tmo_defs.vh"
 
   localparam integer LANES = TMO_LANES;
+  localparam integer ADP_BUILT = 0;  // adaptation units not yet attached
   localparam integer TERMS_W = LANES * TMO_TERMS_MAX * TMO_TERM_W;
 
   // RESET
@@ -273,7 +274,7 @@ module tmo_dpd #(
 
   tmo_csr #(
       .CROSS_EN(CROSS_EN),
-      .ADP_EN  (ADP_EN)
+      .ADP_EN  (ADP_BUILT)
   ) u_csr (
       .clk             (clk),
       .rst_n           (rst_sync_n),
