@@ -118,6 +118,17 @@ The saturation counters (RC) are 32 bits, stop at 2^32 - 1 and are cleared by
 any write. Each counts lanes of valid beats, so it advances by up to two per
 clock.
 
+Read-only registers ignore writes and write-only registers read as zero, both
+with OKAY. Address bits 1:0 are not decoded, so an unaligned address reaches
+the word that holds it.
+
+The adaptation window hands each access to the adaptation engine, one at a
+time, with its byte offset (address bits 7:0) and the whole write data. The
+response waits for the engine, which answers SLVERR for an access it refuses.
+WSTRB does not reach the engine, so a window write acts on the whole word. In a
+build without the adaptation side the window reads as zero and ignores writes,
+with OKAY, and STATUS bits 8 to 12 stay clear.
+
 STATUS bits
 ~~~~~~~~~~~
 
@@ -158,7 +169,8 @@ after edge e, as the specification describes, and its response comes after
 the verdict: OKAY when the entry joins the queue, SLVERR with SWAP_REJECTED
 when it is rejected. SWAP_STATUS 12:10 then holds the reason: 1 FULL, 2 LEAD,
 3 ORDER, 4 BUSY. BUSY means that the adaptation engine owns the queue; such a
-push is refused at once and never reaches the queue.
+push is refused at once and never reaches the queue. The reason stays until
+another host push is rejected.
 
 Coefficient writes
 ~~~~~~~~~~~~~~~~~~
@@ -196,4 +208,8 @@ host write to the shadow bank with a swap to it refused (SLVERR), the swap fires
 pending                                         contents
 FLUSH and a swap firing at one edge             the firing entry takes effect
 two syncs before one beat                       one sync, with the SYNC_LOAD value of the beat
+push or coefficient write in the clock the      the engine state in the clock before the
+adaptation engine becomes busy or idle          accept edge decides
+read and write of the adaptation window         the read reaches the engine first
+accepted in one clock
 =============================================== ==============================================

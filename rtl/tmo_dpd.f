@@ -4,6 +4,9 @@ tmo_in.v
 tmo_bfg.v
 tmo_cnv.v
 tmo_out.v
+tmo_csr_axil.v
+tmo_csr_satcnt.v
+tmo_csr_adpwin.v
 tmo_csr.v
 tmo_adp_none.v
 tmo_dpd.v

@@ -27,7 +27,7 @@ localparam [11:0] TMO_REG_SWAP_CTRL     = 12'h04C;
 localparam [11:0] TMO_REG_SWAP_STATUS   = 12'h050;
 localparam [11:0] TMO_REG_ADP_BASE      = 12'h100;  // adaptation window, 0x100..0x1FF
 localparam [11:0] TMO_REG_COEF_BASE     = 12'h400;  // bank b, term i: 0x400 + 0x200*b + 8*i (+4 for IM)
-localparam integer TMO_COEF_BANK_STRIDE = 12'h200;
+localparam integer TMO_COEF_BANK_STRIDE = 'h200;
 
 // CTRL
 localparam integer TMO_CTRL_TX_EN       = 0;

@@ -1,0 +1,302 @@
+module tmo_axil_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        csr_push_req,
+    input logic        csr_push_bank,
+    input logic [63:0] csr_push_idx,
+    input logic        in_push_done
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire b_fire = s_axil_bvalid && s_axil_bready;
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+  wire r_fire = s_axil_rvalid && s_axil_rready;
+
+  // Failed assertions, read by the testbench for its summary
+  int unsigned failures = 0;
+
+  // OUTSTANDING TRANSFERS
+  logic wr_open;
+  logic rd_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open <= 1'b0;
+      rd_open <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        wr_open <= 1'b1;
+      end else if (b_fire) begin
+        wr_open <= 1'b0;
+      end
+      if (ar_fire) begin
+        rd_open <= 1'b1;
+      end else if (r_fire) begin
+        rd_open <= 1'b0;
+      end
+    end
+  end
+
+  // RESET
+  // Checked with reset low, so these carry no disable.
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else begin
+    failures++;
+    $error("AXI4-Lite ready high in reset");
+  end
+
+  a_resp_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
+  else begin
+    failures++;
+    $error("AXI4-Lite response valid in reset");
+  end
+
+  a_no_accept_at_release :
+  assert property (@(posedge clk) $rose(rst_n) |-> !s_axil_awready && !s_axil_arready)
+  else begin
+    failures++;
+    $error("AXI4-Lite transfer accepted in the clock of the reset release");
+  end
+
+  a_arready_after_release :
+  assert property (@(posedge clk) $rose(rst_n) |=> s_axil_arready || !rst_n)
+  else begin
+    failures++;
+    $error("ARREADY did not rise in the clock after the reset release");
+  end
+
+  // MASTER SIDE, HELD BY THE TESTBENCH
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else begin
+    failures++;
+    $error("AWVALID dropped or AWADDR changed before AWREADY");
+  end
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else begin
+    failures++;
+    $error("WVALID dropped or W payload changed before WREADY");
+  end
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else begin
+    failures++;
+    $error("ARVALID dropped or ARADDR changed before ARREADY");
+  end
+
+  a_master_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axil_awvalid, s_axil_wvalid, s_axil_arvalid, s_axil_bready, s_axil_rready}
+  ))
+  else begin
+    failures++;
+    $error("AXI4-Lite master control unknown");
+  end
+
+  // SLAVE SIDE
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else begin
+    failures++;
+    $error("BVALID dropped or BRESP changed before BREADY");
+  end
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else begin
+    failures++;
+    $error("RVALID dropped or R payload changed before RREADY");
+  end
+
+  a_slave_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
+  ))
+  else begin
+    failures++;
+    $error("AXI4-Lite slave control unknown");
+  end
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> s_axil_bresp == RESP_OKAY || s_axil_bresp == RESP_SLVERR)
+  else begin
+    failures++;
+    $error("BRESP neither OKAY nor SLVERR");
+  end
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> s_axil_rresp == RESP_OKAY || s_axil_rresp == RESP_SLVERR)
+  else begin
+    failures++;
+    $error("RRESP neither OKAY nor SLVERR");
+  end
+
+  // ONE WRITE AND ONE READ AT A TIME
+  a_aw_with_w :
+  assert property (@(posedge clk) s_axil_awready == s_axil_wready)
+  else begin
+    failures++;
+    $error("AWREADY and WREADY differ");
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !wr_open)
+  else begin
+    failures++;
+    $error("write accepted while another is in flight");
+  end
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !rd_open)
+  else begin
+    failures++;
+    $error("read accepted while another is in flight");
+  end
+
+  a_no_awready_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_open |-> !s_axil_awready)
+  else begin
+    failures++;
+    $error("AWREADY high with a write in flight");
+  end
+
+  a_no_arready_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_open |-> !s_axil_arready)
+  else begin
+    failures++;
+    $error("ARREADY high with a read in flight");
+  end
+
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> wr_open)
+  else begin
+    failures++;
+    $error("write response without an accepted write");
+  end
+
+  a_r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> rd_open)
+  else begin
+    failures++;
+    $error("read response without an accepted read");
+  end
+
+  a_w_with_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire == aw_fire)
+  else begin
+    failures++;
+    $error("write address and data accepted on different edges");
+  end
+
+  // HOST PUSH
+  a_push_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_push_req && !in_push_done |=>
+      csr_push_req && $stable(
+      csr_push_bank
+  ) && $stable(
+      csr_push_idx
+  ))
+  else begin
+    failures++;
+    $error("push request dropped or changed before its verdict");
+  end
+
+  a_push_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_push_req && in_push_done |=> !csr_push_req)
+  else begin
+    failures++;
+    $error("push request still high after its verdict");
+  end
+
+  a_push_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_push_req |-> wr_open && !s_axil_bvalid)
+  else begin
+    failures++;
+    $error("push request outside its write, or answered before the verdict");
+  end
+
+  a_done_with_push :
+  assert property (@(posedge clk) disable iff (!rst_n) in_push_done |-> csr_push_req)
+  else begin
+    failures++;
+    $error("push verdict without a push request");
+  end
+
+endmodule
+
+bind tmo_csr tmo_axil_chk u_tmo_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .csr_push_req  (csr_push_req),
+    .csr_push_bank (csr_push_bank),
+    .csr_push_idx  (csr_push_idx),
+    .in_push_done  (in_push_done)
+);
