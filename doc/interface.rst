@@ -49,9 +49,10 @@ Stream timing
 
 * A beat accepted at edge t is on ``m_axis_tx`` after edge t+31, in every
   build, bank and mode. Nothing else appears on ``m_axis_tx``.
-* ``sync`` and ``tx_on`` are sampled with each accepted beat. A sync in a
-  clock without an accepted beat is held and applies to the next beat. The
-  beat that a sync applies to gives lane 0 the SYNC_LOAD value.
+* ``sync`` and ``tx_on`` are sampled with each accepted beat. A sync is taken
+  on its rising edge, so a level held high is one sync. A sync in a clock
+  without an accepted beat is held and applies to the next beat. The beat
+  that a sync applies to gives lane 0 the SYNC_LOAD value.
 * The ready outputs are low in reset and rise in the clock after the
   synchronized release. They never fall outside reset.
 
@@ -64,7 +65,8 @@ write response is pending, so both handshakes fall on one edge, the accept
 edge e of the write. Registers change at edge e, except for the actions below
 that wait for a verdict. The response is OKAY or SLVERR, never DECERR.
 ARREADY is high when no read is pending; RDATA may follow several clocks
-later. Reserved addresses read as zero and ignore writes, with OKAY.
+later. A read returns the value held in the clock after its accept edge, for
+registers and coefficients alike. Reserved addresses read as zero and ignore writes, with OKAY.
 
 WSTRB applies byte by byte to every read-write register and to STATUS. A
 write to an action register (SWAP_PUSH, SWAP_CTRL, the counters and the
@@ -93,9 +95,9 @@ SYNC_LOAD_HI       0x024  RW   0          high half
 COUNT_LO           0x028  RO   0          low half of the running count; a read
                                           captures the high half
 COUNT_HI           0x02C  RO   0          high half captured by the last COUNT_LO read
-SAT_BFG            0x030  RC   0          saturated lanes at the power shift
-SAT_CNV            0x034  RC   0          saturated lanes at the convolution output
-SAT_OUT            0x038  RC   0          saturated lanes at the output
+SAT_BFG            0x030  WC   0          saturated lanes at the power shift
+SAT_CNV            0x034  WC   0          saturated lanes at the convolution output
+SAT_OUT            0x038  WC   0          saturated lanes at the output
 SWAP_IDX_LO        0x040  RW   0          low half of the index of the next push
 SWAP_IDX_HI        0x044  RW   0          high half
 SWAP_PUSH          0x048  WO   --         0 BANK; a write pushes {BANK, SWAP_IDX}
@@ -114,7 +116,7 @@ sign-extended to 32 bits. Writes take bits 17:0. Addresses of terms 47 to 63,
 and of terms 35 to 46 in a build without cross terms, read as zero and ignore
 writes with OKAY.
 
-The saturation counters (RC) are 32 bits, stop at 2^32 - 1 and are cleared by
+The saturation counters (WC: read-only, cleared by any write) are 32 bits, stop at 2^32 - 1 and are cleared by
 any write. Each counts lanes of valid beats, so it advances by up to two per
 clock.
 

@@ -70,7 +70,9 @@ The stage number counts registers from the input register (stage 1) to the
 output register (stage 32). A beat accepted at edge t is presented on
 ``m_axis_tx`` after edge t+31 and sampled by the transport at edge t+32. Every
 multiply has a stage of its own and no stage holds more than one
-carry-propagate add.
+carry-propagate add, none of them wider than 32 bits. Wider quantities (the
+sample counter and the queue distances) are split into 32-bit halves over
+two stages.
 
 ====== ======== =========================================================
 Stage  Unit     Work
@@ -85,8 +87,8 @@ Stage  Unit     Work
 16     tmo_bfg  per-order shift and saturation to U18
 17     tmo_bfg  basis multiplies (tap 0 and cross terms)
 18     tmo_bfg  basis saturation to S18 and data-side sum ``a+b``
-19     tmo_cnv  three real multiplies per complex term
-20     tmo_cnv  recombination, two LSBs dropped
+19     tmo_cnv  three real multiplies per complex term, ten LSBs dropped
+20     tmo_cnv  recombination into real and imaginary parts
 21-23  tmo_cnv  three adder levels inside each term slice
 24-26  tmo_cnv  three adder levels across slices and the identity term
 27     tmo_cnv  convergent rounding and saturation to S16 at two input LSBs
@@ -155,7 +157,8 @@ envelope histories. Stage 18 saturates::
 and forms the data-side sum ``g = b_re + b_im`` (S19). An aligned term at tap
 m is the tap-0 term of sample n-m, taken from a history of basis values that
 advances with valid beats, so each aligned term costs two real multiplies per
-sample. Histories reset to zero.
+sample. The cross products take ``P_k`` from a history of the shifted powers,
+so every sample keeps the shifts of its own beat. Histories reset to zero.
 
 Coefficient order
 ~~~~~~~~~~~~~~~~~
@@ -176,23 +179,25 @@ Convolution
 A coefficient is S18 with 16 fractional bits, ``c + jd``. The bank stores
 ``c``, ``d``, ``c + d`` and ``d - c`` (S19), the sums being formed when the
 coefficient is written. For basis ``a + jb`` with ``g = a + b``, stage 19
-forms::
+forms the three products and keeps their upper bits (a bit select)::
 
-    k1 = c * g        k2 = a * (d - c)        k3 = b * (c + d)      S37 each
+    k1 = (c * g) >>> 10      k2 = (a * (d - c)) >>> 10      k3 = (b * (c + d)) >>> 10
 
-and stage 20 the real and imaginary products with two LSBs dropped::
+Each is S27, because every full product is at most 2^35 in magnitude. Stage
+20 recombines::
 
-    p_re = (k1 - k3) >>> 2          p_im = (k1 + k2) >>> 2          S36
+    p_re = k1 - k3          p_im = k1 + k2                    S28
 
-Dropping the two bits keeps the worst case sum of 47 full-scale products
-(about 2^38.6) inside the 40-bit accumulator. The identity term is
-``x << 16``. Stages 21 to 26 add the 47 products and the identity term in a
-tree, exactly (no rounding, no wrap). Stage 27 rounds to two input LSBs with
+The identity term is ``x << 8``. Stages 21 to 26 add the 47 products and the
+identity term in a tree, exactly (no rounding, no wrap). The worst-case sum,
+47 times 2^25 plus the identity, is below 2^31, so the tree fits 32 bits and
+no add is wider. Dropping the ten bits costs a bias of at most 0.1 output LSB
+and no measurable noise. Stage 27 rounds to two input LSBs with
 round-half-to-even and saturates::
 
-    acc = x << 16 + sum_i p_i                           S40
-    q   = acc >>> 17, rem = acc[16:0]
-    q   = q + 1  if rem > 2^16, or rem == 2^16 and q is odd
+    acc = (x << 8) + sum_i p_i                          S32
+    q   = acc >>> 9, rem = acc[8:0]
+    q   = q + 1  if rem > 2^8, or rem == 2^8 and q is odd
     y   = sat_S16(q)                                    LSB = 2 input LSBs
 
 A lane counts as saturated when I or Q saturates. Saturated lanes of valid
@@ -243,7 +248,10 @@ settings and no quantization::
 
 with the taps and cross terms built from ``B`` as above. The target is an
 NMSE of the RTL output against ``o(n)`` of -65 dB or better, for OFDM clipped
-to 8 dB PAPR, with the shifts chosen so that no order saturates.
+to 8 dB PAPR, with the shifts chosen so that no order saturates and no output
+saturates. We measure it with peaks at -1 dBFS. The floor is the 2-LSB
+rounding of stage 27, so the NMSE rises by 1 dB for every dB that the input
+is backed off, and it crosses -65 dB for peaks near -19 dBFS.
 
 Ingress and timing
 ------------------
@@ -258,10 +266,11 @@ after reset. A beat accepted at edge t gets lane indices ``i0`` and
     i0 = L if a sync applies to this beat, else C
     C  = i0 + 2                                   modulo 2^64
 
-L is the SYNC_LOAD value. A sync applies to a beat when ``sync`` is high at
-the beat's edge, or when ``sync`` was high at an edge since the previous
-accepted beat at which no beat was accepted. A held sync is applied once,
-however many pulses arrived. A sync moves the count when L differs from C.
+L is the SYNC_LOAD value. A sync event is an edge at which ``sync`` is high
+and was low at the previous edge, so a sync held high for several clocks is
+one event. A sync applies to the beat accepted at the edge of its event, or,
+when no beat is accepted there, to the next accepted beat. Events before one
+beat count as one. A sync moves the count when L differs from C.
 The counter is split in halves so that no stage holds a 64-bit add.
 
 tx_on alignment
@@ -288,7 +297,9 @@ Queue
 The swap queue holds up to four entries, each a target bank, a 64-bit sample
 index and a source (host, engine or revert). The host pushes through
 SWAP_PUSH and tmo_lms through its own port. Only one push is checked at a
-time; when both wait in one clock, the host push goes first.
+time. The host's pushes are refused while the engine is busy, and the engine
+stays busy while its own push is in check, so the two never wait together.
+If they did, the host push would go first.
 
 A push accepted at edge e is checked against the count C after edge e and
 gets its verdict at edge e+3 (TMO_PUSH_CLK), when an accepted entry becomes
@@ -300,9 +311,12 @@ case. A push is rejected, in this order of precedence:
    edge (an entry that fires at the verdict edge does not make room);
 2. LEAD, when ``d(idx, C) < 64`` (TMO_MIN_LEAD);
 3. ORDER, when the queue held an entry at the start of the check and
-   ``d(idx, tail) < 2``.
+   ``d(idx, tail) < 2`` for the tail entry held then, or when a revert push
+   finds the queue not empty at the start of its check.
 
-Two entries therefore never fall in one beat.
+Two entries therefore never fall in one beat, and a revert entry is always
+at the head. The engine pushes a revert only when it halts, and then the
+queue holds none of its entries and the host cannot push.
 
 Firing
 ~~~~~~
@@ -320,26 +334,42 @@ Sync rule
 ~~~~~~~~~
 
 A sync that moves the count to L at edge t starts a check that ends at edge
-t+3 (TMO_SYNC_CLK). No entry fires on the beat of the sync or while the check
-is pending. At the end of the check:
+t+3 (TMO_SYNC_CLK). No entry fires on beats accepted at edges t to t+3. At
+edge t+3, the rule acts on the entries that were in the queue before that
+edge:
 
 * every engine entry is dropped, since the engine abandons its block anyway;
-* a revert entry is moved to ``L + 64``;
-* every host entry with ``d(idx, L) < 64``, or with ``d(idx, L) < 66`` behind
-  a moved revert entry, is dropped.
+* a revert entry (always at the head) is moved to ``L + 64``;
+* every host entry with ``d(idx, L) < 64`` is dropped, and so is every host
+  entry with ``d(idx, L) < 66`` when a revert entry was moved.
 
-Each dropped entry sets SWAP_LATE. A sync that moves the count again while a
-check is pending restarts it with the new L. A push whose check is running
-when a sync moves the count starts its check again against the new count, so
-it cannot enter the queue already late. A sync that reloads the running count
-changes nothing.
+Each dropped entry sets SWAP_LATE, also when a flush at the same edge removes
+it. An entry that joins the queue at edge t+3 was checked against the new
+count and is left alone. A second sync that moves the count at edge t+1 or
+t+2 restarts the check with its own L. One at edge t+3 starts a new check
+after the first has acted. A sync that reloads the running count changes
+nothing.
+
+A push in check reacts to a sync that moves the count at edge s, where the
+push was accepted at e and e < s < e+3:
+
+* a host push starts its check again against the count after edge s and gets
+  its verdict at s+3, so it cannot join the queue already late;
+* an engine push is cancelled without a verdict, since the engine abandons
+  its block and withdraws the request when it sees the sync;
+* a revert push takes the index ``L + 66`` and starts its check again at s,
+  so the safety revert still happens.
+
+A sync at the accept edge itself is part of the count that the push is
+checked against, and one at the verdict edge leaves the verdict alone.
 
 Flushes
 ~~~~~~~
 
 A write of SWAP_CTRL.FLUSH removes every host entry. Clearing the adaptation
-enable removes every engine entry and cancels an engine push in check; a
-revert entry stays. An entry that fires at the edge of a flush takes effect.
+enable removes every engine entry and cancels an engine push in check. A
+revert entry, and a revert push in check, stay. An entry that fires at the
+edge of a flush takes effect.
 
 Bank lock
 ~~~~~~~~~
