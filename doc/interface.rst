@@ -116,9 +116,9 @@ sign-extended to 32 bits. Writes take bits 17:0. Addresses of terms 47 to 63,
 and of terms 35 to 46 in a build without cross terms, read as zero and ignore
 writes with OKAY.
 
-The saturation counters (WC: read-only, cleared by any write) are 32 bits, stop at 2^32 - 1 and are cleared by
-any write. Each counts lanes of valid beats, so it advances by up to two per
-clock.
+The saturation counters (WC: read-only, cleared by any write) are 32 bits
+and stop at 2^32 - 1. Each counts lanes of valid beats, so it advances by up
+to two per clock.
 
 Read-only registers ignore writes and write-only registers read as zero, both
 with OKAY. Address bits 1:0 are not decoded, so an unaligned address reaches
@@ -200,7 +200,9 @@ COUNT_LO read and a beat in one clock           the snapshot holds the count aft
 host push and engine push in one clock          host first; the engine push is checked after
                                                 the host verdict
 push verdict and a swap firing at one edge      a full queue stays full for that verdict
-sync that moves the count during a push check   the check restarts against the new count
+sync that moves the count during a push check   host push: the check restarts against the new
+                                                count; engine push: cancelled; revert push:
+                                                index becomes L + 66 and the check restarts
 sync that moves the count on the beat of a due  no swap fires; the sync rule decides the entry
 swap
 sync that reloads the running count             nothing changes; a due swap fires
@@ -210,6 +212,9 @@ host write to the shadow bank with a swap to it refused (SLVERR), the swap fires
 pending                                         contents
 FLUSH and a swap firing at one edge             the firing entry takes effect
 two syncs before one beat                       one sync, with the SYNC_LOAD value of the beat
+push verdict or FLUSH at the edge where a sync  the sync rule acts on the entries held before
+check ends                                      the edge; an entry joining then stays, and an
+                                                entry removed by both sets SWAP_LATE
 push or coefficient write in the clock the      the engine state in the clock before the
 adaptation engine becomes busy or idle          accept edge decides
 read and write of the adaptation window         the read reaches the engine first
