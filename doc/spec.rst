@@ -163,12 +163,12 @@ so every sample keeps the shifts of its own beat. Histories reset to zero.
 Coefficient order
 ~~~~~~~~~~~~~~~~~
 
-================= ============================================ =====
-Index             Term                                         Count
-================= ============================================ =====
-7m + k            aligned, tap m = 0..4, order k = 0..6        35
-35 + 4(k-1) + j   cross, order k = 1..3, l = (-2, -1, +1, +2)[j] 12
-================= ============================================ =====
+================= ================================================ =====
+Index             Term                                             Count
+================= ================================================ =====
+7m + k            aligned, tap m = 0..4, order k = 0..6            35
+35 + 4(k-1) + j   cross, order k = 1..3, l = (-2, -1, +1, +2)[j]   12
+================= ================================================ =====
 
 Without cross terms (CROSS_EN = 0) the basis has indices 0 to 34. The
 coefficient addresses 35 to 46 then read as zero and ignore writes.
