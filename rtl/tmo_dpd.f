@@ -1,6 +1,10 @@
 +incdir+include
 tmo_rst_sync.v
 tmo_in.v
+tmo_bfg_cordic.v
+tmo_bfg_term.v
+tmo_bfg_hist.v
+tmo_bfg_lane.v
 tmo_bfg.v
 tmo_cnv.v
 tmo_out.v

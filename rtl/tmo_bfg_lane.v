@@ -1,0 +1,279 @@
+// One lane of the basis generator, from the input sample to its basis terms.
+module tmo_bfg_lane #(
+    parameter integer CROSS_EN = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [     31:0] in_data_s1,
+    input  wire             bfg_valid_s15,
+    input  wire [     23:0] bfg_shift_s15,
+    // Cross operands are read only in a build with cross terms.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [     31:0] bfg_cross_data_next_s16,  // x(n-2)
+    input  wire [ 9*18-1:0] bfg_cross_pow_next_s16,   // P_k(n-1), P_k(n-3), P_k(n-4)
+    // verilator lint_on UNUSEDSIGNAL
+    output wire [     31:0] lane_data_s15,
+    output wire [     31:0] lane_data_s16,
+    output wire [ 3*18-1:0] lane_pow_next_s16,        // P_1 .. P_3
+    output wire [ 3*18-1:0] lane_pow_s16,
+    output reg              lane_sat_s16,
+    output wire [     31:0] lane_data_s18,
+    output wire [ 7*55-1:0] lane_tap0_s18,            // orders 0 .. 6
+    output wire [12*55-1:0] lane_cross_s18
+);
+
+  `include "tmo_defs.vh"
+
+  localparam integer MAG_W = TMO_CORDIC_W - 1;  // X stays positive
+  localparam integer GAIN_PROD_W = MAG_W + TMO_ENV_W;
+  localparam integer POW_PROD_W = 2 * TMO_POW_W;
+  localparam integer E1_SHL = TMO_POW_W - TMO_ENV_W;
+  localparam integer ROOT_SHR = TMO_WIDE_W - TMO_POW_W;
+  localparam integer ROT_EXT = TMO_CORDIC_W - TMO_SAMPLE_W;
+  localparam integer POW2_SHR = 2;  // W2 = (E1 * E1) >> 2
+  localparam integer TREE_SHR = 1;  // W3 .. W6 = (R * R) >> 1
+  localparam integer OTHER_L = TMO_CROSS_L - 1;  // cross offsets other than l = -2
+
+  // SAMPLE DELAY
+  reg     [TMO_CPLX_W-1:0] data_pipe[TMO_ST_ROT:TMO_ST_BMUL];
+  integer                  stage;
+
+  always @(posedge clk) begin
+    data_pipe[TMO_ST_ROT] <= in_data_s1;
+    for (stage = TMO_ST_ROT + 1; stage <= TMO_ST_BMUL; stage = stage + 1) begin
+      data_pipe[stage] <= data_pipe[stage-1];
+    end
+  end
+
+  // STAGE 2: REFLECTION INTO THE RIGHT HALF PLANE
+  wire [TMO_SAMPLE_W-1:0] in_re_s1 = in_data_s1[TMO_SAMPLE_W-1:0];
+  wire [TMO_SAMPLE_W-1:0] in_im_s1 = in_data_s1[TMO_CPLX_W-1:TMO_SAMPLE_W];
+  wire [TMO_CORDIC_W-1:0] in_re = {{ROT_EXT{in_re_s1[TMO_SAMPLE_W-1]}}, in_re_s1};
+  wire [TMO_CORDIC_W-1:0] in_im = {{ROT_EXT{in_im_s1[TMO_SAMPLE_W-1]}}, in_im_s1};
+
+  reg [TMO_CORDIC_W-1:0] rot_x_s2;
+  reg [TMO_CORDIC_W-1:0] rot_y_s2;
+
+  always @(posedge clk) begin
+    rot_x_s2 <= (in_re_s1[TMO_SAMPLE_W-1] ? -in_re : in_re) << TMO_CORDIC_FRAC;
+    rot_y_s2 <= in_im << TMO_CORDIC_FRAC;
+  end
+
+  // STAGES 3 TO 11: CORDIC
+  // X is never negative and the last Y is not needed, so those bits go unread.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [(TMO_CORDIC_ITER+1)*TMO_CORDIC_W-1:0] cordic_x;
+  wire [(TMO_CORDIC_ITER+1)*TMO_CORDIC_W-1:0] cordic_y;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cordic_x[0+:TMO_CORDIC_W] = rot_x_s2;
+  assign cordic_y[0+:TMO_CORDIC_W] = rot_y_s2;
+
+  genvar iter;
+  generate
+    for (iter = 0; iter < TMO_CORDIC_ITER; iter = iter + 1) begin : g_cordic
+      tmo_bfg_cordic #(
+          .ITER(iter)
+      ) u_cordic (
+          .clk          (clk),
+          .cordic_x_prev(cordic_x[iter*TMO_CORDIC_W+:TMO_CORDIC_W]),
+          .cordic_y_prev(cordic_y[iter*TMO_CORDIC_W+:TMO_CORDIC_W]),
+          .cordic_x_next(cordic_x[(iter+1)*TMO_CORDIC_W+:TMO_CORDIC_W]),
+          .cordic_y_next(cordic_y[(iter+1)*TMO_CORDIC_W+:TMO_CORDIC_W])
+      );
+    end
+  endgenerate
+
+  wire [MAG_W-1:0] mag_s11 = cordic_x[TMO_CORDIC_ITER*TMO_CORDIC_W+:MAG_W];
+
+  // FULL-WIDTH PRODUCTS
+  // Every product is cut to its spec width by a bit select, so some bits go unread.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [GAIN_PROD_W-1:0] gain_prod;
+  wire [ POW_PROD_W-1:0] pow2_prod;
+  wire [ POW_PROD_W-1:0] pow3_prod;
+  wire [ POW_PROD_W-1:0] pow4_prod;
+  wire [ POW_PROD_W-1:0] pow5_prod;
+  wire [ POW_PROD_W-1:0] pow6_prod;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // STAGE 12: CORDIC GAIN
+  reg [TMO_ENV_W-1:0] env_s12;
+
+  assign gain_prod = mag_s11 * TMO_CORDIC_GAIN[TMO_ENV_W-1:0];
+
+  always @(posedge clk) begin
+    env_s12 <= gain_prod[TMO_CORDIC_GSHR+:TMO_ENV_W];
+  end
+
+  // STAGE 13: W2
+  wire [TMO_POW_W-1:0] e1_s12 = {env_s12, {E1_SHL{1'b0}}};
+
+  reg [ TMO_ENV_W-1:0] env_s13;
+  reg [TMO_WIDE_W-1:0] pow2_s13;
+
+  assign pow2_prod = e1_s12 * e1_s12;
+
+  always @(posedge clk) begin
+    env_s13  <= env_s12;
+    pow2_s13 <= pow2_prod[POW2_SHR+:TMO_WIDE_W];
+  end
+
+  // STAGE 14: W3 AND W4
+  wire [TMO_POW_W-1:0] e1_s13 = {env_s13, {E1_SHL{1'b0}}};
+  wire [TMO_POW_W-1:0] root2_s13 = pow2_s13[ROOT_SHR+:TMO_POW_W];
+
+  reg [ TMO_ENV_W-1:0] env_s14;
+  reg [TMO_WIDE_W-1:0] pow2_s14;
+  reg [TMO_WIDE_W-1:0] pow3_s14;
+  reg [TMO_WIDE_W-1:0] pow4_s14;
+
+  assign pow3_prod = root2_s13 * e1_s13;
+  assign pow4_prod = root2_s13 * root2_s13;
+
+  always @(posedge clk) begin
+    env_s14  <= env_s13;
+    pow2_s14 <= pow2_s13;
+    pow3_s14 <= pow3_prod[TREE_SHR+:TMO_WIDE_W];
+    pow4_s14 <= pow4_prod[TREE_SHR+:TMO_WIDE_W];
+  end
+
+  // STAGE 15: W5 AND W6
+  wire [TMO_POW_W-1:0] e1_s14 = {env_s14, {E1_SHL{1'b0}}};
+  wire [TMO_POW_W-1:0] root2_s14 = pow2_s14[ROOT_SHR+:TMO_POW_W];
+  wire [TMO_POW_W-1:0] root4_s14 = pow4_s14[ROOT_SHR+:TMO_POW_W];
+
+  reg [ TMO_ENV_W-1:0] env_s15;
+  reg [TMO_WIDE_W-1:0] pow2_s15;
+  reg [TMO_WIDE_W-1:0] pow3_s15;
+  reg [TMO_WIDE_W-1:0] pow4_s15;
+  reg [TMO_WIDE_W-1:0] pow5_s15;
+  reg [TMO_WIDE_W-1:0] pow6_s15;
+
+  assign pow5_prod = root4_s14 * e1_s14;
+  assign pow6_prod = root4_s14 * root2_s14;
+
+  always @(posedge clk) begin
+    env_s15  <= env_s14;
+    pow2_s15 <= pow2_s14;
+    pow3_s15 <= pow3_s14;
+    pow4_s15 <= pow4_s14;
+    pow5_s15 <= pow5_prod[TREE_SHR+:TMO_WIDE_W];
+    pow6_s15 <= pow6_prod[TREE_SHR+:TMO_WIDE_W];
+  end
+
+  // STAGE 16: PER-ORDER SHIFT AND SATURATION
+  wire [TMO_WIDE_W-1:0] pow1_s15 = {env_s15, {E1_SHL + TMO_SHIFT_BASE{1'b0}}};
+  wire [TMO_ORDERS*TMO_WIDE_W-1:0] wide_s15 = {
+    pow6_s15, pow5_s15, pow4_s15, pow3_s15, pow2_s15, pow1_s15
+  };
+  wire [TMO_ORDERS*TMO_POW_W-1:0] pow_next;
+  wire [TMO_ORDERS-1:0] pow_sat;
+
+  reg [TMO_ORDERS*TMO_POW_W-1:0] pow_s16;
+
+  genvar order;
+  generate
+    for (order = 0; order < TMO_ORDERS; order = order + 1) begin : g_order
+      wire [TMO_SHIFT_W-1:0] shift = bfg_shift_s15[order*TMO_SHIFT_W+:TMO_SHIFT_W];
+      wire [ TMO_WIDE_W-1:0] scaled = wide_s15[order*TMO_WIDE_W+:TMO_WIDE_W] >>
+          (TMO_SHIFT_BASE[TMO_SHIFT_W:0] - {1'b0, shift});
+
+      assign pow_sat[order] = |scaled[TMO_WIDE_W-1:TMO_POW_W];
+      assign pow_next[order*TMO_POW_W+:TMO_POW_W] =
+          pow_sat[order] ? {TMO_POW_W{1'b1}} : scaled[TMO_POW_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pow_s16 <= pow_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_sat_s16 <= 1'b0;
+    end else begin
+      lane_sat_s16 <= bfg_valid_s15 & (|pow_sat);
+    end
+  end
+
+  assign lane_data_s15     = data_pipe[TMO_ST_POW6];
+  assign lane_data_s16     = data_pipe[TMO_ST_SHIFT];
+  assign lane_pow_next_s16 = pow_next[0+:TMO_CROSS_K*TMO_POW_W];
+  assign lane_pow_s16      = pow_s16[0+:TMO_CROSS_K*TMO_POW_W];
+
+  // STAGES 17 AND 18: TAP-0 TERMS
+  wire [TMO_SAMPLE_W-1:0] data_re_s17 = data_pipe[TMO_ST_BMUL][TMO_SAMPLE_W-1:0];
+  wire [TMO_SAMPLE_W-1:0] data_im_s17 = data_pipe[TMO_ST_BMUL][TMO_CPLX_W-1:TMO_SAMPLE_W];
+  wire [ TMO_BASIS_W-1:0] base_re = {data_re_s17, {TMO_B0_SHL{1'b0}}};
+  wire [ TMO_BASIS_W-1:0] base_im = {data_im_s17, {TMO_B0_SHL{1'b0}}};
+
+  reg [TMO_BASIS_W-1:0] base_re_s18;
+  reg [TMO_BASIS_W-1:0] base_im_s18;
+  reg [ TMO_GSUM_W-1:0] base_gsum_s18;
+
+  always @(posedge clk) begin
+    base_re_s18   <= base_re;
+    base_im_s18   <= base_im;
+    base_gsum_s18 <= {base_re[TMO_BASIS_W-1], base_re} + {base_im[TMO_BASIS_W-1], base_im};
+  end
+
+  assign lane_tap0_s18[0+:TMO_TERM_W] = {base_gsum_s18, base_im_s18, base_re_s18};
+
+  generate
+    for (order = 1; order <= TMO_ORDERS; order = order + 1) begin : g_tap0
+      tmo_bfg_term u_term (
+          .clk           (clk),
+          .term_data_s16 (data_pipe[TMO_ST_SHIFT]),
+          .term_pow_s16  (pow_s16[(order-1)*TMO_POW_W+:TMO_POW_W]),
+          .term_basis_s18(lane_tap0_s18[order*TMO_TERM_W+:TMO_TERM_W])
+      );
+    end
+  endgenerate
+
+  // The order-0 basis is the sample shifted up, so the identity sample is read back from it.
+  assign lane_data_s18 = {
+    base_im_s18[TMO_BASIS_W-1:TMO_B0_SHL], base_re_s18[TMO_BASIS_W-1:TMO_B0_SHL]
+  };
+
+  // STAGES 17 AND 18: CROSS TERMS
+  // The operands from other samples are registered here at stage 16, so that every
+  // multiplier of the lane starts at a flop of its own. Offset l = -2 is this sample.
+  genvar offset;
+  generate
+    if (CROSS_EN != 0) begin : g_cross
+      reg [TMO_CPLX_W-1:0] cross_data_s16;
+      reg [TMO_CROSS_K*OTHER_L*TMO_POW_W-1:0] cross_pow_s16;
+
+      always @(posedge clk) begin
+        cross_data_s16 <= bfg_cross_data_next_s16;
+        cross_pow_s16  <= bfg_cross_pow_next_s16;
+      end
+
+      for (order = 0; order < TMO_CROSS_K; order = order + 1) begin : g_cross_order
+        for (offset = 0; offset < TMO_CROSS_L; offset = offset + 1) begin : g_offset
+          localparam integer TERM = order * TMO_CROSS_L + offset;
+          localparam integer OTHER = order * OTHER_L + offset - 1;
+
+          wire [TMO_POW_W-1:0] pow;
+
+          if (offset == 0) begin : g_own
+            assign pow = pow_s16[order*TMO_POW_W+:TMO_POW_W];
+          end else begin : g_other
+            assign pow = cross_pow_s16[OTHER*TMO_POW_W+:TMO_POW_W];
+          end
+
+          tmo_bfg_term u_term (
+              .clk           (clk),
+              .term_data_s16 (cross_data_s16),
+              .term_pow_s16  (pow),
+              .term_basis_s18(lane_cross_s18[TERM*TMO_TERM_W+:TMO_TERM_W])
+          );
+        end
+      end
+    end else begin : g_no_cross
+      assign lane_cross_s18 = {TMO_CROSS * TMO_TERM_W{1'b0}};
+    end
+  endgenerate
+
+endmodule
