@@ -6,6 +6,10 @@ tmo_bfg_term.v
 tmo_bfg_hist.v
 tmo_bfg_lane.v
 tmo_bfg.v
+tmo_cnv_tree.v
+tmo_cnv_slice.v
+tmo_cnv_rd.v
+tmo_cnv_bank.v
 tmo_cnv.v
 tmo_out.v
 tmo_csr_axil.v

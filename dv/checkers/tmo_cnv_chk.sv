@@ -1,0 +1,216 @@
+// Bound checks of the coefficient banks, lane coefficient registers and read ports.
+module tmo_cnv_chk #(
+    parameter integer CROSS_EN = 1,
+    parameter integer TERMS    = (CROSS_EN != 0) ? 47 : 35
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  bfg_valid_s18,
+    input logic [           1:0] bfg_bank_s17,
+    input logic [           1:0] in_bank_lock,
+    input logic [           1:0] cnv_sat_s27,
+    input logic                  valid_s26,
+    // read ports
+    input logic                  csr_cf_rd_req,
+    input logic                  csr_cf_rd_bank,
+    input logic [           5:0] csr_cf_rd_addr,
+    input logic                  csr_cf_rd_im,
+    input logic                  cnv_cf_rd_valid,
+    input logic [          17:0] cnv_cf_rd_data,
+    input logic                  eng_cf_rd_req,
+    input logic                  eng_cf_rd_bank,
+    input logic [           5:0] eng_cf_rd_addr,
+    input logic                  cnv_eng_rd_valid,
+    input logic [          35:0] cnv_eng_rd_data,
+    // bank state
+    input logic [   2*TERMS-1:0] re_we,
+    input logic [   2*TERMS-1:0] im_we,
+    input logic [   2*TERMS-1:0] sum_pend_q,
+    input logic [2*TERMS*18-1:0] bank_re_q,
+    input logic [2*TERMS*18-1:0] bank_im_q,
+    input logic [2*TERMS*19-1:0] bank_sum_q,
+    input logic [2*TERMS*19-1:0] bank_diff_q,
+    input logic [2*TERMS*56-1:0] coef_s18
+);
+
+  localparam integer SLOT_W = 56;
+  localparam integer BANK_W = TERMS * SLOT_W;
+  localparam integer RD_LAT = 2;
+  localparam integer CNV_LAT = 9;  // stage 18 to stage 27
+
+  // WARM-UP
+  // Checks that look back are held off until the window lies after reset.
+  localparam int WARM = 63;
+  int cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles <= 0;
+    end else if (cycles < WARM) begin
+      cycles <= cycles + 1;
+    end
+  end
+
+  // EXPECTED CONTENTS
+  logic [2*BANK_W-1:0] slot;
+  logic [2*TERMS*19-1:0] sum_expect;
+  logic [2*TERMS*19-1:0] diff_expect;
+  logic [1:0][TERMS-1:0] bank_we;
+  logic [1:0][TERMS-1:0] bank_pend;
+
+  always_comb begin
+    for (int e = 0; e < 2 * TERMS; e++) begin
+      logic signed [18:0] re;
+      logic signed [18:0] im;
+      re = 19'(signed'(bank_re_q[e*18+:18]));
+      im = 19'(signed'(bank_im_q[e*18+:18]));
+      sum_expect[e*19+:19] = im + re;
+      diff_expect[e*19+:19] = im - re;
+      slot[e*SLOT_W+:SLOT_W] = {bank_sum_q[e*19+:19], bank_diff_q[e*19+:19], bank_re_q[e*18+:18]};
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int t = 0; t < TERMS; t++) begin
+        bank_we[b][t]   = re_we[b*TERMS+t] | im_we[b*TERMS+t];
+        bank_pend[b][t] = sum_pend_q[b*TERMS+t];
+      end
+    end
+  end
+
+  function automatic logic [17:0] part(input logic bank, input logic [5:0] addr, input logic im);
+    int e;
+    if (int'(addr) >= TERMS) return '0;
+    e = int'(bank) * TERMS + int'(addr);
+    return im ? bank_im_q[e*18+:18] : bank_re_q[e*18+:18];
+  endfunction
+
+  logic [17:0] host_expect;
+  logic [35:0] eng_expect;
+
+  always_comb begin
+    host_expect = part(csr_cf_rd_bank, csr_cf_rd_addr, csr_cf_rd_im);
+    eng_expect = {
+      part(eng_cf_rd_bank, eng_cf_rd_addr, 1'b1), part(eng_cf_rd_bank, eng_cf_rd_addr, 1'b0)
+    };
+  end
+
+  // ONE BANK PER SAMPLE
+  // Every lane register holds exactly the bank that its tag named one clock
+  // before, for all terms at once.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_one_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cycles > 0 |-> coef_s18[lane*BANK_W+:BANK_W] ==
+        $past(
+        bfg_bank_s17[lane] ? slot[BANK_W+:BANK_W] : slot[0+:BANK_W]
+    ))
+    else $error("lane %0d coefficient register is not one bank", lane);
+  end
+
+  // LOCK
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_no_locked_write :
+    assert property (@(posedge clk) disable iff (!rst_n) (|bank_we[bank]) |-> !in_bank_lock[bank])
+    else $error("write enable on locked bank %0d", bank);
+
+    a_no_locked_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cycles > 0 && (|bank_pend[bank]) |-> !$past(
+        in_bank_lock[bank]
+    ))
+    else $error("sum update on bank %0d after a locked clock", bank);
+
+    a_locked_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) cycles > 0 && in_bank_lock[bank] && $past(
+        in_bank_lock[bank]
+    ) |=> slot[bank*BANK_W+:BANK_W] == $past(
+        slot[bank*BANK_W+:BANK_W]
+    ) && bank_im_q[bank*TERMS*18+:TERMS*18] == $past(
+        bank_im_q[bank*TERMS*18+:TERMS*18]
+    ))
+    else $error("bank %0d changed while locked", bank);
+  end
+
+  // STORED SUMS
+  for (genvar e = 0; e < 2 * TERMS; e++) begin : g_entry
+    a_sums :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !sum_pend_q[e] |-> bank_sum_q[e*19+:19] == sum_expect[e*19+:19] &&
+        bank_diff_q[e*19+:19] == diff_expect[e*19+:19])
+    else $error("stored sums of entry %0d do not match", e);
+  end
+
+  // READ PORTS
+  a_host_rd_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles >= RD_LAT |-> cnv_cf_rd_valid == $past(
+      csr_cf_rd_req, RD_LAT
+  ))
+  else $error("host read not answered once after %0d clocks", RD_LAT);
+
+  a_host_rd_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles >= RD_LAT && cnv_cf_rd_valid |-> cnv_cf_rd_data == $past(
+      host_expect, RD_LAT
+  ))
+  else $error("host read data differs from the stored value");
+
+  a_eng_rd_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles >= RD_LAT |-> cnv_eng_rd_valid == $past(
+      eng_cf_rd_req, RD_LAT
+  ))
+  else $error("engine read not answered once after %0d clocks", RD_LAT);
+
+  a_eng_rd_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles >= RD_LAT && cnv_eng_rd_valid |-> cnv_eng_rd_data == $past(
+      eng_expect, RD_LAT
+  ))
+  else $error("engine read data differs from the stored value");
+
+  // VALID AND SATURATION
+  a_valid_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) cycles >= CNV_LAT - 1 |-> valid_s26 == $past(
+      bfg_valid_s18, CNV_LAT - 1
+  ))
+  else $error("stage-26 valid is not the stage-18 valid");
+
+  a_sat_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cycles >= CNV_LAT && cnv_sat_s27 != 2'b00 |-> $past(
+      bfg_valid_s18, CNV_LAT
+  ))
+  else $error("saturation flagged on an empty beat");
+
+endmodule
+
+bind tmo_cnv tmo_cnv_chk #(
+    .CROSS_EN(CROSS_EN)
+) u_cnv_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bfg_valid_s18   (bfg_valid_s18),
+    .bfg_bank_s17    (bfg_bank_s17),
+    .in_bank_lock    (in_bank_lock),
+    .cnv_sat_s27     (cnv_sat_s27),
+    .valid_s26       (valid_s26),
+    .csr_cf_rd_req   (csr_cf_rd_req),
+    .csr_cf_rd_bank  (csr_cf_rd_bank),
+    .csr_cf_rd_addr  (csr_cf_rd_addr),
+    .csr_cf_rd_im    (csr_cf_rd_im),
+    .cnv_cf_rd_valid (cnv_cf_rd_valid),
+    .cnv_cf_rd_data  (cnv_cf_rd_data),
+    .eng_cf_rd_req   (eng_cf_rd_req),
+    .eng_cf_rd_bank  (eng_cf_rd_bank),
+    .eng_cf_rd_addr  (eng_cf_rd_addr),
+    .cnv_eng_rd_valid(cnv_eng_rd_valid),
+    .cnv_eng_rd_data (cnv_eng_rd_data),
+    .re_we           (u_bank.re_we),
+    .im_we           (u_bank.im_we),
+    .sum_pend_q      (u_bank.sum_pend_q),
+    .bank_re_q       (u_bank.bank_re_q),
+    .bank_im_q       (u_bank.bank_im_q),
+    .bank_sum_q      (u_bank.bank_sum_q),
+    .bank_diff_q     (u_bank.bank_diff_q),
+    .coef_s18        (coef_s18)
+);
