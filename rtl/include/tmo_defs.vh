@@ -66,13 +66,14 @@ localparam integer TMO_COEF_FRAC    = 16;
 localparam integer TMO_COEF_ADDR_W  = 6;
 localparam integer TMO_CSLOT_W      = TMO_COEF_W + TMO_GSUM_W * 2;  // {c+d, d-c, c}
 localparam integer TMO_PROD_W       = 37;   // 18 x 19 signed
-localparam integer TMO_PDROP        = 2;    // bits dropped after recombination
-localparam integer TMO_RECOMB_W     = 36;
-localparam integer TMO_ACC_W        = 40;
-localparam integer TMO_ID_SHL       = 16;   // identity term = x << 16
+localparam integer TMO_PDROP        = 10;   // LSBs dropped from each product
+localparam integer TMO_PTRUNC_W     = 27;   // product after the drop
+localparam integer TMO_RECOMB_W     = 28;
+localparam integer TMO_ACC_W        = 32;
+localparam integer TMO_ID_SHL       = 8;    // identity term = x << 8
 localparam integer TMO_SLICE_TERMS  = 8;
 localparam integer TMO_SLICES_MAX   = 6;
-localparam integer TMO_ACC_SHR      = 17;   // round to LSB = two input LSBs
+localparam integer TMO_ACC_SHR      = 9;    // round to LSB = two input LSBs
 
 // OUTPUT
 localparam integer TMO_WIDE_OUT_W   = 17;   // input scale, after bypass select
