@@ -50,7 +50,8 @@ Stream timing
 * A beat accepted at edge t is on ``m_axis_tx`` after edge t+31, in every
   build, bank and mode. Nothing else appears on ``m_axis_tx``.
 * ``sync`` and ``tx_on`` are sampled with each accepted beat. A sync is taken
-  on its rising edge, so a level held high is one sync. A sync in a clock
+  on its rising edge, so a level held high is one sync. The level before the
+  first edge after reset counts as low. A sync in a clock
   without an accepted beat is held and applies to the next beat. The beat
   that a sync applies to gives lane 0 the SYNC_LOAD value.
 * The ready outputs are low in reset and rise in the clock after the
@@ -66,7 +67,11 @@ edge e of the write. Registers change at edge e, except for the actions below
 that wait for a verdict. The response is OKAY or SLVERR, never DECERR.
 ARREADY is high when no read is pending; RDATA may follow several clocks
 later. A read returns the value held in the clock after its accept edge, for
-registers and coefficients alike. Reserved addresses read as zero and ignore writes, with OKAY.
+registers and coefficients alike, except that a read accepted at the same
+edge as a write to the same address returns the value before the write. A
+coefficient write accepted at edge e is therefore seen by reads accepted from
+edge e+1 on. A STATUS bit is set, and a saturation counter advances, at most
+two clocks after the edge of its event. Reserved addresses read as zero and ignore writes, with OKAY.
 
 WSTRB applies byte by byte to every read-write register and to STATUS. A
 write to an action register (SWAP_PUSH, SWAP_CTRL, the counters and the

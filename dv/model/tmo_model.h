@@ -23,8 +23,10 @@ void tmo_model_edge(int tx_valid, uint64_t tx_data, int sync, int tx_on,
    (a SWAP_PUSH that reaches the queue). */
 int tmo_model_write(uint32_t addr, uint32_t data, uint32_t wstrb);
 
-/* Returns the expected read data; *resp gets the response, *exact is 0 when
-   the value may change between the accept edge and the data (counters, live status). */
+/* Returns the expected read data, the value held in the clock after the accept
+   edge; *resp gets the response, *exact is 0 when that value is not fixed to
+   the clock (a coefficient written at the edge before, or STATUS or a saturation
+   counter within two clocks of an event). */
 uint32_t tmo_model_read(uint32_t addr, int *resp, int *exact);
 
 /* Expected m_axis after the current edge: returns tvalid, *data gets tdata. */

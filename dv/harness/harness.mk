@@ -1,0 +1,92 @@
+# Paths come from the top Makefile when it includes this file. Used alone
+# (make -f dv/harness/harness.mk), it must run from the repository root.
+
+TMO_ROOT     ?= $(CURDIR)
+RTL_DIR      ?= $(TMO_ROOT)/rtl
+RTL_FILELIST ?= $(RTL_DIR)/tmo_dpd.f
+BUILD_DIR    ?= $(TMO_ROOT)/build
+
+HARNESS_SRC   := $(TMO_ROOT)/dv/harness
+HARNESS_BUILD := $(BUILD_DIR)/harness
+MODEL_SRC     := $(TMO_ROOT)/dv/model
+PY_SRC        := $(TMO_ROOT)/dv/py
+CASE_SRC      := $(TMO_ROOT)/dv/tests/cases
+
+MODEL_SOURCES := $(addprefix $(MODEL_SRC)/,tmo_model.cpp tmo_block_model.cpp tmo_datapath.cpp \
+  tmo_swapq.cpp tmo_dmodel.cpp)
+MODEL_HEADERS := $(wildcard $(MODEL_SRC)/*.h)
+
+# The file list alone names the design, with paths relative to itself.
+RTL_LIST_DIR   = $(dir $(RTL_FILELIST))
+RTL_INPUTS     = $(RTL_FILELIST) $(addprefix $(RTL_LIST_DIR),$(filter %.v,$(shell cat $(RTL_FILELIST)))) \
+  $(wildcard $(RTL_LIST_DIR)include/*.vh)
+
+HARNESS_CASES  := $(sort $(wildcard $(CASE_SRC)/nmse_*.case))
+HARNESS_NAMES  := $(notdir $(HARNESS_CASES:.case=))
+HARNESS_INPUTS := $(addprefix $(HARNESS_BUILD)/,$(addsuffix .s16,$(HARNESS_NAMES)))
+HARNESS_CROSS  := 0 1
+HARNESS_EXES   := $(foreach c,$(HARNESS_CROSS),$(HARNESS_BUILD)/cross$(c)/tmo_harness)
+HARNESS_JOBS   ?= $(shell nproc)
+HARNESS_VFLAGS ?=
+
+CXX_FLAGS_HARNESS := -O2 -std=c++17
+
+# The register header of sw/ once it exists, else a copy of the offsets made
+# from tmo_regs.vh inside the build folder.
+REGS_HEADER := $(wildcard $(TMO_ROOT)/sw/tmo_dpd_regs.h)
+ifeq ($(REGS_HEADER),)
+REGS_INCLUDE := $(HARNESS_BUILD)/include
+REGS_HEADER  := $(REGS_INCLUDE)/tmo_dpd_regs.h
+else
+REGS_INCLUDE := $(TMO_ROOT)/sw
+endif
+
+.PHONY: harness-build model-test nmse
+
+TEST_TARGETS += model-test nmse
+
+$(HARNESS_BUILD)/include/tmo_dpd_regs.h: $(RTL_DIR)/include/tmo_regs.vh
+	@mkdir -p $(dir $@)
+	{ echo '#ifndef TMO_DPD_REGS_H'; echo '#define TMO_DPD_REGS_H'; \
+	  sed -n "s/^localparam \[11:0\] *\(TMO_REG_[A-Z0-9_]*\) *= *12'h\([0-9A-Fa-f]*\);.*/#define \1 0x\2u/p" $<; \
+	  echo '#endif'; } > $@
+
+# MODEL SELF-TEST
+$(HARNESS_BUILD)/model/test_model: $(MODEL_SRC)/test_model.cpp $(MODEL_SOURCES) $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXX_FLAGS_HARNESS) -Wall -Wextra -I$(MODEL_SRC) -o $@ $(MODEL_SRC)/test_model.cpp $(MODEL_SOURCES)
+
+model-test: $(HARNESS_BUILD)/model/test_model
+	$<
+
+# VERILATOR BUILDS, one for each CROSS_EN
+$(HARNESS_BUILD)/cross%/tmo_harness: $(HARNESS_SRC)/tmo_harness.cpp $(MODEL_SOURCES) $(MODEL_HEADERS) \
+    $(REGS_HEADER) $(RTL_INPUTS)
+	@mkdir -p $(dir $@)
+	verilator --cc --exe --build -j $(HARNESS_JOBS) --top-module tmo_dpd --Mdir $(dir $@) \
+	  -F $(RTL_FILELIST) -GCROSS_EN=$* -GADP_EN=1 \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique $(HARNESS_VFLAGS) \
+	  -CFLAGS "$(CXX_FLAGS_HARNESS) -I$(MODEL_SRC) -I$(REGS_INCLUDE)" -MAKEFLAGS "OPT_FAST=-O2" \
+	  -o tmo_harness $(HARNESS_SRC)/tmo_harness.cpp $(MODEL_SOURCES) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "harness: the CROSS_EN=$* build failed"; exit 1; }
+
+harness-build: $(HARNESS_EXES)
+
+# OFDM INPUTS
+$(HARNESS_BUILD)/%.s16: $(CASE_SRC)/%.case $(PY_SRC)/ofdm.py
+	@mkdir -p $(dir $@)
+	python3 $(PY_SRC)/ofdm.py --case $< --out $@
+
+# NMSE CASES
+# Every case runs, and the last line counts them.
+nmse: $(HARNESS_EXES) $(HARNESS_INPUTS)
+	@pass=0; fail=0; \
+	for name in $(HARNESS_NAMES); do \
+	  case_file=$(CASE_SRC)/$$name.case; \
+	  cross=$$(awk '$$1 == "cross" {print $$2}' $$case_file); \
+	  if $(HARNESS_BUILD)/cross$${cross:-1}/tmo_harness --case $$case_file \
+	       --input $(HARNESS_BUILD)/$$name.s16 --outdir $(HARNESS_BUILD); \
+	  then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0 && test $$pass -gt 0
