@@ -76,86 +76,86 @@ Tests
 Each test is selected by ``+TEST=name`` and runs on a fixed seed. Review
 cases refer to ``doc/design_review.rst``.
 
-============= ================================================================ ==========
-Test          What it shows                                                    Review
-============= ================================================================ ==========
-regs          reset value of every register, a read of every address against  --
+============= ==================================================================== ==========
+Test          What it shows                                                        Review
+============= ==================================================================== ==========
+regs          reset value of every register, a read of every address against       --
               the model, read and write of every read-write register with
               random byte strobes, read-only registers and reserved
               addresses ignore writes, coefficient read-back sign-extended
               and zero above the built terms, SLVERR for the active bank,
               W1C with strobes, irq from STATUS and IRQ_EN, counter clear
               with any strobe
-rw_same       a read and a write to one address accepted in one clock return   --
+rw_same       a read and a write to one address accepted in one clock return       --
               the value before the write (CTRL, OUT_GAIN, SHIFT, TXON_DLY,
               SYNC_LOAD, a coefficient, STATUS, SAT_OUT)
-swap_odd      swaps on lane 1 and lane 0, to either bank, with the count even  --
+swap_odd      swaps on lane 1 and lane 0, to either bank, with the count even      --
               and odd (odd SYNC_LOAD), with and without gaps, and a swap to
               the active bank
-swap_wrap     swaps at 2^64-1 and 1 in consecutive beats, LEAD at 58 and       R1
+swap_wrap     swaps at 2^64-1 and 1 in consecutive beats, LEAD at 58 and           R1
               acceptance at exactly 64 ahead across the wrap, ORDER across it
-push_order    n and n+1 (ORDER, SWAP_REJECTED), n and n+2 on each lane parity  R1
+push_order    n and n+1 (ORDER, SWAP_REJECTED), n and n+2 on each lane parity      R1
               firing in consecutive beats, LEAD at 63 and behind, LEAD
               before ORDER, FULL and FULL before LEAD, four entries firing in
               consecutive beats, and a verdict at the edge where the head
               fires (the queue stays full)
-sync_jump     forward jump dropping entries at distances 62 and behind and     R2
+sync_jump     forward jump dropping entries at distances 62 and behind and         R2
               keeping 64 (SWAP_LATE, SYNC_MOVED), backward jump keeping both
               entries, a jump from a gap clock, a jump on the beat of a due
               swap (nothing fires, the entry fires later), FLUSH at the edge
               that ends a check (SWAP_LATE), and a second jump two edges
               later restarting the check with its own value
-sync_reload   periodic sync that reloads the count, with swaps on the sync     R2
+sync_reload   periodic sync that reloads the count, with swaps on the sync         R2
               beat and on the next beat, with and without gaps, and no
               SYNC_MOVED or SWAP_LATE
-sync_in_check a sync moving the count 0 to 3 edges after a push is accepted,   S2
+sync_in_check a sync moving the count 0 to 3 edges after a push is accepted,       S2
               forward (LEAD for 0 to 2, accepted at 3 and then dropped by
               the sync rule) and backward (a push late against the old count
               is accepted for 0 to 2 and refused at 3)
-flush_far     a backward sync strands a host entry far ahead, a push near the  S1
+flush_far     a backward sync strands a host entry far ahead, a push near the      S1
               new count is refused ORDER, FLUSH removes the entry and pushes
               near the new count are accepted, and FLUSH at the edge where
               the head fires lets that entry take effect
-sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and    S4
+sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and        S4
               COUNT_HI), two pulses before one beat take the SYNC_LOAD value
               of the beat, a held pulse and a beat pulse apply once, a level
               held high for 12 clocks over gaps and beats is one sync, a
               reloading pulse in a gap clock sets no SYNC_MOVED, and a swap
               after a jump from a gap clock fires at its index
-shadow_write  host write to the shadow bank while a swap to it is pending     --
+shadow_write  host write to the shadow bank while a swap to it is pending          --
               (SLVERR, COEF_REFUSED, bank unchanged, swap fires with the old
               contents), writes to the bank that stopped being active
               accepted 18 to 23 edges after the swap (refused up to 20),
               writes to the active bank refused
-sat_bfg       full-scale peaks at shift 15 saturate the powers and count in    --
+sat_bfg       full-scale peaks at shift 15 saturate the powers and count in        --
               SAT_BFG, no count at shift 0, |x|^6 alone at shift 15, clears in
               mid-traffic, random shifts
-worst_sum     every coefficient and basis at the extreme of the real part      S5
+worst_sum     every coefficient and basis at the extreme of the real part          S5
               gives I at positive full scale (and negative for the opposite
               signs, and for the opposite corner), never a wrap of the tree
-sat_cnt       SAT_CNV with a coefficient near two, SAT_OUT at gain near four,  R6
+sat_cnt       SAT_CNV with a coefficient near two, SAT_OUT at gain near four,      R6
               lanes zeroed by tx_on and TX_EN still counted, counter clears
               meeting counted lanes
-bypass        bypass toggled every few clocks in traffic, TX_EN, gain and      --
+bypass        bypass toggled every few clocks in traffic, TX_EN, gain and          --
               shift changed with it
-latency       32 clocks in bank 0, bank 1 and bypass, with no gaps, single    --
+latency       32 clocks in bank 0, bank 1 and bypass, with no gaps, single         --
               gaps and long gaps, and the bypassed output equal to the input
               at unit gain
-txon          tx_on runs and fast toggles with TXON_DLY changed among 0 to 3,  --
+txon          tx_on runs and fast toggles with TXON_DLY changed among 0 to 3,      --
               254, 255 and random values
-reset_mid     six resets in mid-traffic with a push, a coefficient write and  --
+reset_mid     six resets in mid-traffic with a push, a coefficient write and       --
               a read in flight, then a write and a read posted in the first
               clock after the release; the read must be accepted at the edge
               where the readies rise and the write within two clocks of it
-random        40,000 clocks: random host traffic (settings, coefficients to   --
+random        40,000 clocks: random host traffic (settings, coefficients to        --
               both banks, pushes that are valid, near the lead, late, out of
               order or five at once, flushes, syncs that move or reload,
               W1C, counter clears, reads of any address, a read and a write
               together), stream settings changed every few thousand clocks,
               and two resets
-rand_init     the random test for 8,000 clocks, started from a random state   --
+rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
-============= ================================================================ ==========
+============= ==================================================================== ==========
 
 Every test runs on the full build (CROSS_EN=1, ADP_EN=1). ``regs``,
 ``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0. The model
