@@ -128,7 +128,7 @@ shadow_write  host write to the shadow bank while a swap to it is pending       
               accepted 18 to 23 edges after the swap (refused up to 20),
               writes to the active bank refused
 sat_bfg       full-scale peaks at shift 15 saturate the powers and count in        --
-              SAT_BFG, no count at shift 0, |x|^6 alone at shift 15, clears in
+              SAT_BFG, no count at shift 0, ``|x|^6`` alone at shift 15, clears in
               mid-traffic, random shifts
 worst_sum     every coefficient and basis at the extreme of the real part          S5
               gives I at positive full scale (and negative for the opposite
