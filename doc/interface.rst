@@ -70,8 +70,9 @@ later. A read returns the value held in the clock after its accept edge, for
 registers and coefficients alike, except that a read accepted at the same
 edge as a write to the same address returns the value before the write. A
 coefficient write accepted at edge e is therefore seen by reads accepted from
-edge e+1 on. A STATUS bit is set, and a saturation counter advances, at most
-two clocks after the edge of its event. Reserved addresses read as zero and ignore writes, with OKAY.
+edge e+1 on. STATUS, SWAP_STATUS and the saturation counters follow their
+events by at most two clocks, so a read accepted within two clocks of an
+event may show the state before or after it. Reserved addresses read as zero and ignore writes, with OKAY.
 
 WSTRB applies byte by byte to every read-write register and to STATUS. A
 write to an action register (SWAP_PUSH, SWAP_CTRL, the counters and the

@@ -310,9 +310,10 @@ case. A push is rejected, in this order of precedence:
 1. FULL, when the queue holds four entries in the clock before the verdict
    edge (an entry that fires at the verdict edge does not make room);
 2. LEAD, when ``d(idx, C) < 64`` (TMO_MIN_LEAD);
-3. ORDER, when the queue held an entry at the start of the check and
-   ``d(idx, tail) < 2`` for the tail entry held then, or when a revert push
-   finds the queue not empty at the start of its check.
+3. ORDER, when ``d(idx, tail) < 2`` for the tail entry held at the start of
+   the check, or for the tail entry left by a sync rule that acts during the
+   check, or when a revert push finds the queue not empty at the start of
+   its check.
 
 Two entries therefore never fall in one beat, and a revert entry is always
 at the head. The engine pushes a revert only when it halts, and then the
@@ -366,10 +367,10 @@ checked against, and one at the verdict edge leaves the verdict alone.
 Flushes
 ~~~~~~~
 
-A write of SWAP_CTRL.FLUSH removes every host entry. Clearing the adaptation
-enable removes every engine entry and cancels an engine push in check. A
-revert entry, and a revert push in check, stay. An entry that fires at the
-edge of a flush takes effect.
+A write of SWAP_CTRL.FLUSH accepted at edge e removes every host entry at
+edge e+1. Clearing the adaptation enable removes every engine entry and
+cancels an engine push in check. A revert entry, and a revert push in check,
+stay. An entry that fires at the edge of a flush takes effect.
 
 Bank lock
 ~~~~~~~~~

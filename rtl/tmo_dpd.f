@@ -1,5 +1,8 @@
 +incdir+include
 tmo_rst_sync.v
+tmo_swq_dist.v
+tmo_swq.v
+tmo_txon_dly.v
 tmo_in.v
 tmo_bfg_cordic.v
 tmo_bfg_term.v

@@ -1,0 +1,594 @@
+// Bank swap queue: push checks, firing on the sample index and the sync rule.
+module tmo_swq (
+    input  wire        clk,
+    input  wire        rst_n,
+    // running count and the beat at the coming edge
+    input  wire [63:0] swq_count,
+    input  wire [31:0] swq_count_hi_inc,
+    input  wire        swq_beat,
+    input  wire        swq_moved,
+    // count-moving sync applied at the last edge, with its load value
+    input  wire        swq_moved_s1,
+    input  wire [63:0] swq_load_s1,
+    // host push
+    input  wire        csr_push_req,
+    input  wire        csr_push_bank,
+    input  wire [63:0] csr_push_idx,
+    input  wire        csr_flush_host,
+    output wire        swq_push_done,
+    output wire        swq_push_ok,
+    output wire [ 1:0] swq_push_rej,
+    // engine push
+    input  wire        eng_push_req,
+    input  wire        eng_push_bank,
+    input  wire [63:0] eng_push_idx,
+    input  wire        eng_push_revert,
+    input  wire        eng_flush,
+    output wire        swq_eng_push_done,
+    output wire        swq_eng_push_ok,
+    // firing at the coming edge
+    output wire        swq_fire,
+    output wire        swq_fire_lane1,
+    output wire        swq_fire_bank,
+    output wire [ 1:0] swq_fire_src,
+    // queue state
+    output wire [ 2:0] swq_entries,
+    output wire [ 2:0] swq_eng_entries,
+    output wire [ 1:0] swq_target,
+    output wire        swq_push_busy,
+    output wire        swq_sync_busy,
+    output wire        swq_late
+);
+
+  `include "tmo_defs.vh"
+
+  localparam integer DEPTH = TMO_SWQ_DEPTH;
+  localparam integer IDX_W = TMO_IDX_W;
+  localparam integer HALF_W = TMO_HALF_W;
+  localparam integer SRC_W = TMO_SRC_W;
+  localparam integer REJ_W = TMO_REJ_W;
+  localparam integer CNT_W = TMO_SWQ_CNT_W;
+  localparam integer SLOT_W = 2;
+
+  // High-half distance flags, resolved a clock after the adds
+  localparam integer HI_BORROW = 0;
+  localparam integer HI_NEG = 1;
+  localparam integer HI_NEG_DEC = 2;
+  localparam integer HI_ZERO = 3;
+  localparam integer HI_ZERO_DEC = 4;
+  localparam integer HI_W = 5;
+
+  localparam [HALF_W-1:0] LEAD_LIMIT = TMO_MIN_LEAD;
+  localparam [HALF_W-1:0] ORDER_LIMIT = TMO_MIN_GAP;
+  localparam [HALF_W-1:0] BEHIND_LIMIT = TMO_MIN_LEAD + TMO_MIN_GAP;
+
+  // The count is L + 2 in the clock after a moving sync, so a revert entry
+  // goes to L + 64 as C + 62 and its lane-1 match value to C + 61.
+  localparam [HALF_W:0] REVERT_ADD = TMO_MIN_LEAD - 2;
+  localparam [HALF_W:0] REVERT_PREV_ADD = TMO_MIN_LEAD - 3;
+
+  // d < limit from the high-half flags and the low-half compare
+  function below;
+    input [HI_W-1:0] hi;
+    input lo_below;
+    reg neg;
+    reg zero;
+    begin
+      neg   = hi[HI_BORROW] ? hi[HI_NEG_DEC] : hi[HI_NEG];
+      zero  = hi[HI_BORROW] ? hi[HI_ZERO_DEC] : hi[HI_ZERO];
+      below = neg | (zero & lo_below);
+    end
+  endfunction
+
+  // QUEUE STORAGE, SLOT 0 IS THE HEAD
+  reg  [       DEPTH-1:0] q_valid;
+  reg  [       DEPTH-1:0] q_bank;
+  reg  [ DEPTH*SRC_W-1:0] q_src;
+  reg  [ DEPTH*IDX_W-1:0] q_idx;
+  reg  [ DEPTH*IDX_W-1:0] q_prev;  // idx - 1, the lane-0 index of a lane-1 fire
+
+  // The last compaction, so that partials formed a clock earlier find their
+  // entry again. Keeping them out of the queue keeps the adders off its muxes.
+  reg  [DEPTH*SLOT_W-1:0] slot_from;  // slot each entry held before the last edge
+  reg  [       DEPTH-1:0] slot_fresh;  // entry index unchanged at the last edge
+
+  // PUSH CHECK
+  reg                     chk_valid_c1;
+  reg                     chk_valid_c2;
+  reg                     chk_host;
+  reg                     chk_bank;
+  reg  [       SRC_W-1:0] chk_src;
+  reg  [       IDX_W-1:0] chk_idx;
+  reg  [       IDX_W-1:0] chk_count;
+  reg  [       IDX_W-1:0] chk_tail;
+  reg                     chk_had;
+  reg  [       IDX_W-1:0] chk_prev;
+  reg  [        HI_W-1:0] chk_lead_hi;
+  reg                     chk_lead_lo;
+  reg  [        HI_W-1:0] chk_tail_hi;
+  reg                     chk_tail_lo;
+
+  // SYNC CHECK
+  reg                     sync_c1;
+  reg                     sync_c2;
+  reg  [       IDX_W-1:0] revert_idx;
+  reg  [       IDX_W-1:0] revert_prev;
+  reg                     late;
+
+  // SOURCES PER SLOT
+  wire [       DEPTH-1:0] is_host;
+  wire [       DEPTH-1:0] is_engine;
+  wire [       DEPTH-1:0] is_revert;
+
+  genvar slot_g;
+  generate
+    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_src
+      wire [SRC_W-1:0] src = q_src[slot_g*SRC_W+:SRC_W];
+      assign is_host[slot_g]   = q_valid[slot_g] & (src == TMO_SRC_HOST);
+      assign is_engine[slot_g] = q_valid[slot_g] & (src == TMO_SRC_ENGINE);
+      assign is_revert[slot_g] = q_valid[slot_g] & (src == TMO_SRC_REVERT);
+    end
+  endgenerate
+
+  // FIRING
+  wire [IDX_W-1:0] head_idx = q_idx[IDX_W-1:0];
+  wire [IDX_W-1:0] head_prev = q_prev[IDX_W-1:0];
+  wire head_lane0 = head_idx == swq_count;
+  wire head_lane1 = head_prev == swq_count;
+  wire sync_busy = swq_moved_s1 | sync_c1 | sync_c2;
+  wire fire = swq_beat & ~swq_moved & ~sync_busy & q_valid[0] & (head_lane0 | head_lane1);
+
+  // CHECK CONTROL
+  wire chk_running = chk_valid_c1 | chk_valid_c2;
+  wire start_host = csr_push_req & ~chk_running;
+  // A flush cancels an engine push, but a revert push runs on.
+  wire start_eng = eng_push_req & ~csr_push_req & ~chk_running & ~(eng_flush & ~eng_push_revert);
+  wire chk_start = start_host | start_eng;
+  wire chk_cancel = eng_flush & chk_running & (chk_src == TMO_SRC_ENGINE);
+  wire chk_restart = swq_moved_s1 & chk_running & ~chk_cancel;
+  wire start_bank = start_host ? csr_push_bank : eng_push_bank;
+
+  // TAIL AT THE START OF A CHECK
+  reg [IDX_W-1:0] tail_idx;
+  integer tail_slot;
+
+  always @* begin
+    tail_idx = q_idx[IDX_W-1:0];
+    for (tail_slot = 1; tail_slot < DEPTH; tail_slot = tail_slot + 1) begin
+      if (q_valid[tail_slot]) begin
+        tail_idx = q_idx[tail_slot*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  // CHECK CLOCK 0, CAPTURE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_c1 <= 1'b0;
+      chk_host     <= 1'b0;
+      chk_bank     <= 1'b0;
+      chk_src      <= TMO_SRC_HOST;
+      chk_idx      <= {IDX_W{1'b0}};
+      chk_count    <= {IDX_W{1'b0}};
+      chk_tail     <= {IDX_W{1'b0}};
+      chk_had      <= 1'b0;
+    end else begin
+      chk_valid_c1 <= chk_start | chk_restart;
+      if (chk_start) begin
+        chk_host <= start_host;
+        chk_bank <= start_bank;
+        chk_src  <= start_host ? TMO_SRC_HOST : (eng_push_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE);
+        chk_idx  <= start_host ? csr_push_idx : eng_push_idx;
+      end
+      if (chk_start | chk_restart) begin
+        chk_count <= swq_count;
+        chk_tail  <= tail_idx;
+        chk_had   <= q_valid[0];
+      end
+    end
+  end
+
+  // CHECK CLOCK 1, HALF-WIDTH DIFFERENCES
+  wire [HALF_W-1:0] lead_lo;
+  wire              lead_borrow;
+  wire              lead_neg;
+  wire              lead_neg_dec;
+  wire              lead_zero;
+  wire              lead_zero_dec;
+
+  tmo_swq_dist u_lead_dist (
+      .dist_a       (chk_idx),
+      .dist_b       (chk_count),
+      .dist_lo      (lead_lo),
+      .dist_borrow  (lead_borrow),
+      .dist_neg     (lead_neg),
+      .dist_neg_dec (lead_neg_dec),
+      .dist_zero    (lead_zero),
+      .dist_zero_dec(lead_zero_dec)
+  );
+
+  wire [HALF_W-1:0] tail_lo;
+  wire              tail_borrow;
+  wire              tail_neg;
+  wire              tail_neg_dec;
+  wire              tail_zero;
+  wire              tail_zero_dec;
+
+  tmo_swq_dist u_tail_dist (
+      .dist_a       (chk_idx),
+      .dist_b       (chk_tail),
+      .dist_lo      (tail_lo),
+      .dist_borrow  (tail_borrow),
+      .dist_neg     (tail_neg),
+      .dist_neg_dec (tail_neg_dec),
+      .dist_zero    (tail_zero),
+      .dist_zero_dec(tail_zero_dec)
+  );
+
+  wire [  HALF_W:0] prev_lo = {1'b0, chk_idx[HALF_W-1:0]} - {{HALF_W{1'b0}}, 1'b1};
+  wire [HALF_W-1:0] prev_hi_dec = chk_idx[IDX_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, 1'b1};
+  wire [HALF_W-1:0] prev_hi = prev_lo[HALF_W] ? prev_hi_dec : chk_idx[IDX_W-1:HALF_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_c2 <= 1'b0;
+      chk_prev     <= {IDX_W{1'b0}};
+      chk_lead_hi  <= {HI_W{1'b0}};
+      chk_lead_lo  <= 1'b0;
+      chk_tail_hi  <= {HI_W{1'b0}};
+      chk_tail_lo  <= 1'b0;
+    end else begin
+      chk_valid_c2 <= chk_valid_c1 & ~chk_restart & ~chk_cancel;
+      if (chk_valid_c1) begin
+        chk_prev    <= {prev_hi, prev_lo[HALF_W-1:0]};
+        chk_lead_hi <= {lead_zero_dec, lead_zero, lead_neg_dec, lead_neg, lead_borrow};
+        chk_lead_lo <= lead_lo < LEAD_LIMIT;
+        chk_tail_hi <= {tail_zero_dec, tail_zero, tail_neg_dec, tail_neg, tail_borrow};
+        chk_tail_lo <= tail_lo < ORDER_LIMIT;
+      end
+    end
+  end
+
+  // Distance of the push to every entry. A sync rule during the check can drop
+  // the tail it started against, so the verdict also looks at what is left.
+  wire [DEPTH*HI_W-1:0] order_hi_new;
+  wire [     DEPTH-1:0] order_lo_new;
+  reg  [DEPTH*HI_W-1:0] order_hi;
+  reg  [     DEPTH-1:0] order_lo;
+
+  generate
+    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_order_dist
+      wire [HALF_W-1:0] lo;
+      wire              borrow;
+      wire              neg;
+      wire              neg_dec;
+      wire              zero;
+      wire              zero_dec;
+
+      tmo_swq_dist u_dist (
+          .dist_a       (chk_idx),
+          .dist_b       (q_idx[slot_g*IDX_W+:IDX_W]),
+          .dist_lo      (lo),
+          .dist_borrow  (borrow),
+          .dist_neg     (neg),
+          .dist_neg_dec (neg_dec),
+          .dist_zero    (zero),
+          .dist_zero_dec(zero_dec)
+      );
+
+      assign order_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
+      assign order_lo_new[slot_g] = lo < ORDER_LIMIT;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_hi <= {(DEPTH * HI_W) {1'b0}};
+      order_lo <= {DEPTH{1'b0}};
+    end else if (chk_valid_c1) begin
+      order_hi <= order_hi_new;
+      order_lo <= order_lo_new;
+    end
+  end
+
+  // CHECK CLOCK 2, VERDICT
+  wire                 queue_full = &q_valid;
+  wire                 lead_short = below(chk_lead_hi, chk_lead_lo);
+  wire    [ DEPTH-1:0] keep_base;
+  wire    [ DEPTH-1:0] rule_move;
+  reg     [ DEPTH-1:0] order_close;
+  reg     [SLOT_W-1:0] order_src;
+  integer              order_slot;
+
+  always @* begin
+    for (order_slot = 0; order_slot < DEPTH; order_slot = order_slot + 1) begin
+      order_src = slot_from[order_slot*SLOT_W+:SLOT_W];
+      order_close[order_slot] = slot_fresh[order_slot] &
+          below(order_hi[order_src*HI_W+:HI_W], order_lo[order_src]);
+    end
+  end
+
+  wire tail_close = chk_had & below(chk_tail_hi, chk_tail_lo);
+  wire left_close = |(keep_base & ~rule_move & order_close);
+  wire push_close = tail_close | left_close;
+  wire verdict = chk_valid_c2 & ~chk_restart & ~chk_cancel;
+
+  reg [REJ_W-1:0] reject;
+
+  always @* begin
+    if (queue_full) begin
+      reject = TMO_REJ_FULL;
+    end else if (lead_short) begin
+      reject = TMO_REJ_LEAD;
+    end else if (push_close) begin
+      reject = TMO_REJ_ORDER;
+    end else begin
+      reject = TMO_REJ_NONE;
+    end
+  end
+
+  wire accept = verdict & (reject == TMO_REJ_NONE);
+
+  // SYNC CHECK TIMING
+  wire sync_rule = sync_c2 & ~swq_moved_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_c1 <= 1'b0;
+      sync_c2 <= 1'b0;
+    end else begin
+      sync_c1 <= swq_moved_s1;
+      sync_c2 <= sync_c1 & ~swq_moved_s1;
+    end
+  end
+
+  // REVERT TARGET
+  wire [  HALF_W:0] revert_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_ADD;
+  wire [  HALF_W:0] revert_prev_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_PREV_ADD;
+  wire [HALF_W-1:0] count_hi = swq_count[IDX_W-1:HALF_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      revert_idx  <= {IDX_W{1'b0}};
+      revert_prev <= {IDX_W{1'b0}};
+    end else if (swq_moved_s1) begin
+      revert_idx <= {revert_lo[HALF_W] ? swq_count_hi_inc : count_hi, revert_lo[HALF_W-1:0]};
+      revert_prev <= {
+        revert_prev_lo[HALF_W] ? swq_count_hi_inc : count_hi, revert_prev_lo[HALF_W-1:0]
+      };
+    end
+  end
+
+  // SYNC DISTANCES PER SLOT
+  // Formed in the second clock of the check from a copy of L, then read
+  // through the slot map in the third.
+  reg  [     IDX_W-1:0] rule_load;
+  wire [DEPTH*HI_W-1:0] sync_hi_new;
+  wire [     DEPTH-1:0] sync_lead_new;
+  wire [     DEPTH-1:0] sync_behind_new;
+  reg  [DEPTH*HI_W-1:0] sync_hi;
+  reg  [     DEPTH-1:0] sync_lead;  // low half of d(idx, L) under 64
+  reg  [     DEPTH-1:0] sync_behind;  // low half of d(idx, L) under 66
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_load <= {IDX_W{1'b0}};
+    end else if (swq_moved_s1) begin
+      rule_load <= swq_load_s1;
+    end
+  end
+
+  generate
+    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_sync_dist
+      wire [HALF_W-1:0] lo;
+      wire              borrow;
+      wire              neg;
+      wire              neg_dec;
+      wire              zero;
+      wire              zero_dec;
+
+      tmo_swq_dist u_dist (
+          .dist_a       (q_idx[slot_g*IDX_W+:IDX_W]),
+          .dist_b       (rule_load),
+          .dist_lo      (lo),
+          .dist_borrow  (borrow),
+          .dist_neg     (neg),
+          .dist_neg_dec (neg_dec),
+          .dist_zero    (zero),
+          .dist_zero_dec(zero_dec)
+      );
+
+      assign sync_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
+      assign sync_lead_new[slot_g] = lo < LEAD_LIMIT;
+      assign sync_behind_new[slot_g] = lo < BEHIND_LIMIT;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_hi     <= {(DEPTH * HI_W) {1'b0}};
+      sync_lead   <= {DEPTH{1'b0}};
+      sync_behind <= {DEPTH{1'b0}};
+    end else if (sync_c1) begin
+      sync_hi     <= sync_hi_new;
+      sync_lead   <= sync_lead_new;
+      sync_behind <= sync_behind_new;
+    end
+  end
+
+  reg     [ DEPTH-1:0] sync_near;  // d(idx, L) < 64
+  reg     [ DEPTH-1:0] sync_close;  // d(idx, L) < 66
+  reg     [SLOT_W-1:0] sync_src;
+  integer              near_slot;
+
+  always @* begin
+    for (near_slot = 0; near_slot < DEPTH; near_slot = near_slot + 1) begin
+      sync_src = slot_from[near_slot*SLOT_W+:SLOT_W];
+      sync_near[near_slot] = below(sync_hi[sync_src*HI_W+:HI_W], sync_lead[sync_src]);
+      sync_close[near_slot] = below(sync_hi[sync_src*HI_W+:HI_W], sync_behind[sync_src]);
+    end
+  end
+
+  // SYNC RULE
+  // The first revert entry moves to the head. Every host entry left is at
+  // least 66 past L, so the queue stays in order.
+  reg     [DEPTH-1:0] revert_first;
+  reg                 revert_seen;
+  integer             rule_slot;
+
+  always @* begin
+    revert_seen = 1'b0;
+    for (rule_slot = 0; rule_slot < DEPTH; rule_slot = rule_slot + 1) begin
+      revert_first[rule_slot] = is_revert[rule_slot] & ~revert_seen;
+      revert_seen = revert_seen | is_revert[rule_slot];
+    end
+  end
+
+  // A push that joins at the end of a sync check is ruled on with the queue.
+  // Its lead was measured from the new count, so a host push always stays.
+  wire join_rule = sync_rule & accept;
+  wire join_drop = join_rule & ((chk_src == TMO_SRC_ENGINE) |
+      ((chk_src == TMO_SRC_REVERT) & revert_seen));
+  wire join_move = join_rule & (chk_src == TMO_SRC_REVERT) & ~revert_seen;
+
+  wire [DEPTH-1:0] rule_drop_base = is_engine | (is_revert & ~revert_first) |
+      (is_host & (sync_near | ({DEPTH{revert_seen}} & sync_close)));
+  wire [DEPTH-1:0] rule_drop = rule_drop_base | ({DEPTH{join_move}} & is_host & sync_close);
+  assign rule_move = sync_rule ? revert_first : {DEPTH{1'b0}};
+
+  // REMOVAL
+  wire [DEPTH-1:0] fire_drop = {{(DEPTH - 1) {1'b0}}, fire};
+  wire [DEPTH-1:0] flush_drop = ({DEPTH{csr_flush_host}} & is_host) |
+      ({DEPTH{eng_flush}} & is_engine);
+  // The verdict sees the queue after the sync rule, as ruled without the push.
+  // A fire or flush at the verdict edge is left out: a head that fires is far
+  // below any push that passes LEAD, and a flushed entry only makes ORDER safer.
+  assign keep_base = q_valid & ~({DEPTH{sync_rule}} & rule_drop_base);
+  wire [DEPTH-1:0] keep = q_valid & ~fire_drop & ~flush_drop & ~({DEPTH{sync_rule}} & rule_drop);
+
+  // SLOTS AFTER THIS EDGE, BEFORE COMPACTION
+  wire [DEPTH*IDX_W-1:0] upd_idx;
+  wire [DEPTH*IDX_W-1:0] upd_prev;
+
+  generate
+    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_upd
+      assign upd_idx[slot_g*IDX_W+:IDX_W] = rule_move[slot_g] ? revert_idx :
+          q_idx[slot_g*IDX_W+:IDX_W];
+      assign upd_prev[slot_g*IDX_W+:IDX_W] = rule_move[slot_g] ? revert_prev :
+          q_prev[slot_g*IDX_W+:IDX_W];
+    end
+  endgenerate
+
+  // COMPACTION
+  reg     [       DEPTH-1:0] next_valid;
+  reg     [       DEPTH-1:0] next_bank;
+  reg     [ DEPTH*SRC_W-1:0] next_src;
+  reg     [ DEPTH*IDX_W-1:0] next_idx;
+  reg     [ DEPTH*IDX_W-1:0] next_prev;
+  reg     [DEPTH*SLOT_W-1:0] next_from;
+  reg     [       DEPTH-1:0] next_fresh;
+  reg     [      SLOT_W-1:0] dest;
+  reg     [       CNT_W-1:0] kept;
+  integer                    move_slot;
+
+  always @* begin
+    next_valid = {DEPTH{1'b0}};
+    next_bank  = {DEPTH{1'b0}};
+    next_src   = {(DEPTH * SRC_W) {1'b0}};
+    next_idx   = {(DEPTH * IDX_W) {1'b0}};
+    next_prev  = {(DEPTH * IDX_W) {1'b0}};
+    next_from  = {(DEPTH * SLOT_W) {1'b0}};
+    next_fresh = {DEPTH{1'b0}};
+    kept       = {{(CNT_W - 1) {1'b0}}, |(rule_move & keep) | join_move};
+    dest       = {SLOT_W{1'b0}};
+
+    for (move_slot = 0; move_slot < DEPTH; move_slot = move_slot + 1) begin
+      if (rule_move[move_slot]) begin
+        dest = {SLOT_W{1'b0}};
+      end else begin
+        dest = kept[SLOT_W-1:0];
+        kept = kept + {{(CNT_W - 1) {1'b0}}, keep[move_slot]};
+      end
+      if (keep[move_slot]) begin
+        next_valid[dest]               = 1'b1;
+        next_bank[dest]                = q_bank[move_slot];
+        next_src[dest*SRC_W+:SRC_W]    = q_src[move_slot*SRC_W+:SRC_W];
+        next_idx[dest*IDX_W+:IDX_W]    = upd_idx[move_slot*IDX_W+:IDX_W];
+        next_prev[dest*IDX_W+:IDX_W]   = upd_prev[move_slot*IDX_W+:IDX_W];
+        next_from[dest*SLOT_W+:SLOT_W] = move_slot[SLOT_W-1:0];
+        next_fresh[dest]               = ~rule_move[move_slot];
+      end
+    end
+
+    // Accepted push joins behind what is left; a full queue never accepts.
+    if (accept & ~join_drop) begin
+      dest                         = join_move ? {SLOT_W{1'b0}} : kept[SLOT_W-1:0];
+      next_valid[dest]             = 1'b1;
+      next_bank[dest]              = chk_bank;
+      next_src[dest*SRC_W+:SRC_W]  = chk_src;
+      next_idx[dest*IDX_W+:IDX_W]  = join_move ? revert_idx : chk_idx;
+      next_prev[dest*IDX_W+:IDX_W] = join_move ? revert_prev : chk_prev;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid    <= {DEPTH{1'b0}};
+      q_bank     <= {DEPTH{1'b0}};
+      q_src      <= {(DEPTH * SRC_W) {1'b0}};
+      q_idx      <= {(DEPTH * IDX_W) {1'b0}};
+      q_prev     <= {(DEPTH * IDX_W) {1'b0}};
+      slot_from  <= {(DEPTH * SLOT_W) {1'b0}};
+      slot_fresh <= {DEPTH{1'b0}};
+      late       <= 1'b0;
+    end else begin
+      q_valid    <= next_valid;
+      q_bank     <= next_bank;
+      q_src      <= next_src;
+      q_idx      <= next_idx;
+      q_prev     <= next_prev;
+      slot_from  <= next_from;
+      slot_fresh <= next_fresh;
+      late       <= (sync_rule & |(q_valid & rule_drop)) | join_drop;
+    end
+  end
+
+  // OCCUPANCY
+  wire    [DEPTH-1:0] engine_side = is_engine | is_revert;
+  reg     [CNT_W-1:0] entries;
+  reg     [CNT_W-1:0] eng_entries;
+  integer             count_slot;
+
+  always @* begin
+    entries     = {CNT_W{1'b0}};
+    eng_entries = {CNT_W{1'b0}};
+    for (count_slot = 0; count_slot < DEPTH; count_slot = count_slot + 1) begin
+      entries = entries + {{(CNT_W - 1) {1'b0}}, q_valid[count_slot]};
+      eng_entries = eng_entries + {{(CNT_W - 1) {1'b0}}, engine_side[count_slot]};
+    end
+  end
+
+  // TARGETED BANKS
+  wire check_target = chk_start ? start_bank : chk_bank;
+  wire check_live = chk_start | chk_running;
+  wire [1:0] entry_target = {|(q_valid & q_bank), |(q_valid & ~q_bank)};
+  wire [1:0] check_targets = {check_live & check_target, check_live & ~check_target};
+
+  // OUTPUTS
+  assign swq_push_done     = verdict & chk_host;
+  assign swq_push_ok       = verdict & chk_host & accept;
+  assign swq_push_rej      = (verdict & chk_host) ? reject : TMO_REJ_NONE;
+  assign swq_eng_push_done = verdict & ~chk_host;
+  assign swq_eng_push_ok   = verdict & ~chk_host & accept;
+  assign swq_fire          = fire;
+  assign swq_fire_lane1    = head_lane1;
+  assign swq_fire_bank     = q_bank[0];
+  assign swq_fire_src      = q_src[SRC_W-1:0];
+  assign swq_entries       = entries;
+  assign swq_eng_entries   = eng_entries;
+  assign swq_target        = entry_target | check_targets;
+  assign swq_push_busy     = check_live;
+  assign swq_sync_busy     = sync_busy;
+  assign swq_late          = late;
+
+endmodule
