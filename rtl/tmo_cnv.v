@@ -192,8 +192,8 @@ module tmo_cnv #(
       );
 
       // STAGE 27 ROUNDING
-      // Round half to even at bit 17, then saturate to S16. The increment is
-      // the only carry chain, and the saturation test reads its top bits.
+      // Round half to even, then saturate to S16. The increment is the only
+      // carry chain, and the saturation test reads its top bits.
       wire [1:0] part_over;
 
       for (part = 0; part < 2; part = part + 1) begin : g_part

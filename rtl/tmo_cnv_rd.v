@@ -41,13 +41,9 @@ module tmo_cnv_rd #(
   endgenerate
 
   // FIRST STAGE
-  reg                         req_p1;
-  reg     [              1:0] group_p1;
-  reg     [GROUPS*DATA_W-1:0] cand_p1;
-
-  integer                     g;
-
-  wire    [             31:0] rd_slot = {27'd0, cnv_rd_addr[4:0]};
+  reg                      req_p1;
+  reg  [              1:0] group_p1;
+  wire [GROUPS*DATA_W-1:0] cand_p1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,11 +56,23 @@ module tmo_cnv_rd #(
   always @(posedge clk) begin
     if (cnv_rd_req) begin
       group_p1 <= {cnv_rd_bank, cnv_rd_addr[5]};
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        cand_p1[g*DATA_W+:DATA_W] <= padded[(g*GROUP+rd_slot)*DATA_W+:DATA_W];
-      end
     end
   end
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_cand
+      wire [GROUP*DATA_W-1:0] entries = padded[group*GROUP*DATA_W+:GROUP*DATA_W];
+      reg  [      DATA_W-1:0] cand;
+
+      always @(posedge clk) begin
+        if (cnv_rd_req) begin
+          cand <= entries[cnv_rd_addr[4:0]*DATA_W+:DATA_W];
+        end
+      end
+
+      assign cand_p1[group*DATA_W+:DATA_W] = cand;
+    end
+  endgenerate
 
   // SECOND STAGE
   always @(posedge clk or negedge rst_n) begin

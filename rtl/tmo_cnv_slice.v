@@ -3,7 +3,7 @@ module tmo_cnv_slice #(
     parameter integer TERMS   = 8,
     parameter integer SLOT_W  = 55,  // {g, b_im, b_re}
     parameter integer CSLOT_W = 56,  // {c+d, d-c, c}
-    parameter integer SUM_W   = 39
+    parameter integer SUM_W   = 31
 ) (
     input  wire                     clk,
     input  wire [ TERMS*SLOT_W-1:0] bfg_terms_s18,
@@ -18,8 +18,8 @@ module tmo_cnv_slice #(
   localparam integer G_W = TMO_GSUM_W;
   localparam integer C_W = TMO_COEF_W;
   localparam integer P_W = TMO_PROD_W;
+  localparam integer K_W = TMO_PTRUNC_W;
   localparam integer R_W = TMO_RECOMB_W;
-  localparam integer D_W = P_W + 1;  // k1 - k3 and k1 + k2 before the drop
 
   wire [TERMS*R_W-1:0] prod_re_s20;
   wire [TERMS*R_W-1:0] prod_im_s20;
@@ -38,29 +38,30 @@ module tmo_cnv_slice #(
       wire signed [G_W-1:0] coef_sum = cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W];
 
       // STAGE 19 MULTIPLIES
-      reg signed  [P_W-1:0] k1_s19;
-      reg signed  [P_W-1:0] k2_s19;
-      reg signed  [P_W-1:0] k3_s19;
+      // The dropped bits still carry into the kept ones, so the full product
+      // is formed before the bit select.
+      wire signed [P_W-1:0] k1_full = coef_re * basis_sum;
+      wire signed [P_W-1:0] k2_full = basis_re * coef_diff;
+      wire signed [P_W-1:0] k3_full = basis_im * coef_sum;
+      wire unused_low = ^{k1_full[TMO_PDROP-1:0], k2_full[TMO_PDROP-1:0], k3_full[TMO_PDROP-1:0]};
+
+      reg [K_W-1:0] k1_s19;
+      reg [K_W-1:0] k2_s19;
+      reg [K_W-1:0] k3_s19;
 
       always @(posedge clk) begin
-        k1_s19 <= coef_re * basis_sum;
-        k2_s19 <= basis_re * coef_diff;
-        k3_s19 <= basis_im * coef_sum;
+        k1_s19 <= k1_full[P_W-1:TMO_PDROP];
+        k2_s19 <= k2_full[P_W-1:TMO_PDROP];
+        k3_s19 <= k3_full[P_W-1:TMO_PDROP];
       end
 
       // STAGE 20 RECOMBINATION
-      // The two LSBs of each difference are dropped by design, so they are
-      // left unread.
-      // verilator lint_off UNUSEDSIGNAL
-      wire signed [D_W-1:0] re_full = {k1_s19[P_W-1], k1_s19} - {k3_s19[P_W-1], k3_s19};
-      wire signed [D_W-1:0] im_full = {k1_s19[P_W-1], k1_s19} + {k2_s19[P_W-1], k2_s19};
-      // verilator lint_on UNUSEDSIGNAL
-      reg         [R_W-1:0] re_s20;
-      reg         [R_W-1:0] im_s20;
+      reg [R_W-1:0] re_s20;
+      reg [R_W-1:0] im_s20;
 
       always @(posedge clk) begin
-        re_s20 <= re_full[D_W-1:TMO_PDROP];
-        im_s20 <= im_full[D_W-1:TMO_PDROP];
+        re_s20 <= {k1_s19[K_W-1], k1_s19} - {k3_s19[K_W-1], k3_s19};
+        im_s20 <= {k1_s19[K_W-1], k1_s19} + {k2_s19[K_W-1], k2_s19};
       end
 
       assign prod_re_s20[term*R_W+:R_W] = re_s20;

@@ -1,8 +1,8 @@
 // Three registered adder levels that sum up to eight signed leaves exactly.
 module tmo_cnv_tree #(
     parameter integer LEAVES = 8,
-    parameter integer IN_W   = 36,
-    parameter integer OUT_W  = 39
+    parameter integer IN_W   = 28,
+    parameter integer OUT_W  = 31
 ) (
     input  wire                   clk,
     input  wire [LEAVES*IN_W-1:0] cnv_leaf,

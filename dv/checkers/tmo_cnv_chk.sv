@@ -214,3 +214,85 @@ bind tmo_cnv tmo_cnv_chk #(
     .bank_diff_q     (u_bank.bank_diff_q),
     .coef_s18        (coef_s18)
 );
+
+// PRODUCT RANGE
+module tmo_cnv_slice_chk #(
+    parameter integer TERMS   = 8,
+    parameter integer SLOT_W  = 55,
+    parameter integer CSLOT_W = 56
+) (
+    input logic                     clk,
+    input logic [ TERMS*SLOT_W-1:0] bfg_terms_s18,
+    input logic [TERMS*CSLOT_W-1:0] cnv_coef_s18,
+    input logic [     TERMS*28-1:0] prod_re_s20,
+    input logic [     TERMS*28-1:0] prod_im_s20
+);
+
+  `include "tmo_defs.vh"
+
+  localparam int B_W = TMO_BASIS_W;
+  localparam int G_W = TMO_GSUM_W;
+  localparam int C_W = TMO_COEF_W;
+  localparam int R_W = TMO_RECOMB_W;
+
+  // Both parts of c*a - b*d and c*b + a*d are at most 2^34 in magnitude, so
+  // after the drop a product lies within 2^25. The 32-bit tree relies on it.
+  localparam longint BOUND = longint'(1) << (TMO_PROD_W - 2 - TMO_PDROP);
+
+  // The bound holds only for a slot whose stored sums match its parts and a
+  // basis whose sum matches its components. A stored sum trails its part by
+  // one clock after a write, which the bank lock keeps away from the active
+  // bank. The check is carried in flops, since $past of this comb logic
+  // gave misaligned values in Verilator.
+  for (genvar term = 0; term < TERMS; term++) begin : g_term
+    logic signed [B_W-1:0] basis_re;
+    logic signed [B_W-1:0] basis_im;
+    logic signed [G_W-1:0] basis_sum;
+    logic signed [C_W-1:0] coef_re;
+    logic signed [G_W-1:0] coef_diff;
+    logic signed [G_W-1:0] coef_sum;
+    logic                  slot_ok_s18;
+    logic                  slot_ok_s19;
+    logic                  slot_ok_s20;
+    logic signed [R_W-1:0] re_s20;
+    logic signed [R_W-1:0] im_s20;
+    logic                  in_range_s20;
+
+    always_comb begin
+      basis_re = bfg_terms_s18[term*SLOT_W+:B_W];
+      basis_im = bfg_terms_s18[term*SLOT_W+B_W+:B_W];
+      basis_sum = bfg_terms_s18[term*SLOT_W+2*B_W+:G_W];
+      coef_re = cnv_coef_s18[term*CSLOT_W+:C_W];
+      coef_diff = cnv_coef_s18[term*CSLOT_W+C_W+:G_W];
+      coef_sum = cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W];
+      slot_ok_s18 = (G_W'(basis_re) + G_W'(basis_im) == basis_sum) &&
+          (coef_sum - G_W'(coef_re) == coef_diff + G_W'(coef_re));
+      re_s20 = prod_re_s20[term*R_W+:R_W];
+      im_s20 = prod_im_s20[term*R_W+:R_W];
+      in_range_s20 = -BOUND <= longint'(re_s20) && longint'(re_s20) <= BOUND &&
+          -BOUND <= longint'(im_s20) && longint'(im_s20) <= BOUND;
+    end
+
+    always_ff @(posedge clk) begin
+      slot_ok_s19 <= slot_ok_s18;
+      slot_ok_s20 <= slot_ok_s19;
+    end
+
+    a_product_range :
+    assert property (@(posedge clk) slot_ok_s20 === 1'b1 |-> in_range_s20)
+    else $error("term %0d product (%0d, %0d) is out of range", term, re_s20, im_s20);
+  end
+
+endmodule
+
+bind tmo_cnv_slice tmo_cnv_slice_chk #(
+    .TERMS  (TERMS),
+    .SLOT_W (SLOT_W),
+    .CSLOT_W(CSLOT_W)
+) u_slice_chk (
+    .clk          (clk),
+    .bfg_terms_s18(bfg_terms_s18),
+    .cnv_coef_s18 (cnv_coef_s18),
+    .prod_re_s20  (prod_re_s20),
+    .prod_im_s20  (prod_im_s20)
+);
