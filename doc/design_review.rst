@@ -134,8 +134,9 @@ Second reading
        the 40-bit sum to near zero, so a full-scale output comes out small
        with no saturation count.
      - high
-     - Two LSBs of each recombined product are dropped before the tree, so
-       the worst sum of 47 terms, about 2^38.6, fits in 40 bits.
+     - Ten LSBs of each of the three products are dropped at the multiply
+       stage, so the worst sum of 47 terms, below 2^31, fits a 32-bit tree
+       and no add is wider than 32 bits.
      - TBD
    * - S6
      - An output gain change inside a capture block makes the observation
