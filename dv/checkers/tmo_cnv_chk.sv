@@ -244,6 +244,14 @@ module tmo_cnv_slice_chk #(
   // one clock after a write, which the bank lock keeps away from the active
   // bank. The check is carried in flops, since $past of this comb logic
   // gave misaligned values in Verilator.
+  // A run from a random state starts with random stage registers, so the
+  // check waits until two clocks of real slots have passed.
+  bit [1:0] warm = 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (warm != 2'd3) warm <= warm + 2'd1;
+  end
+
   for (genvar term = 0; term < TERMS; term++) begin : g_term
     logic signed [B_W-1:0] basis_re;
     logic signed [B_W-1:0] basis_im;
@@ -279,7 +287,7 @@ module tmo_cnv_slice_chk #(
     end
 
     a_product_range :
-    assert property (@(posedge clk) slot_ok_s20 === 1'b1 |-> in_range_s20)
+    assert property (@(posedge clk) warm == 2'd3 && slot_ok_s20 === 1'b1 |-> in_range_s20)
     else $error("term %0d product (%0d, %0d) is out of range", term, re_s20, im_s20);
   end
 
