@@ -148,8 +148,8 @@ module tmo_bfg #(
 
       // Only the next contents are read, and with one lane some samples only feed older ones.
       // verilator lint_off UNUSEDSIGNAL
-      wire [ DATA_DEPTH*TMO_CPLX_W-1:0] data_hist_next;
-      wire [ DATA_DEPTH*TMO_CPLX_W-1:0] data_hist;
+      wire [DATA_DEPTH*TMO_CPLX_W-1:0] data_hist_next;
+      wire [DATA_DEPTH*TMO_CPLX_W-1:0] data_hist;
       wire [POW_DEPTH*POW_SAMPLE_W-1:0] pow_hist_next;
       wire [POW_DEPTH*POW_SAMPLE_W-1:0] pow_hist;
       // verilator lint_on UNUSEDSIGNAL

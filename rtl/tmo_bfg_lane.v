@@ -51,8 +51,8 @@ module tmo_bfg_lane #(
   wire [TMO_CORDIC_W-1:0] in_re = {{ROT_EXT{in_re_s1[TMO_SAMPLE_W-1]}}, in_re_s1};
   wire [TMO_CORDIC_W-1:0] in_im = {{ROT_EXT{in_im_s1[TMO_SAMPLE_W-1]}}, in_im_s1};
 
-  reg [TMO_CORDIC_W-1:0] rot_x_s2;
-  reg [TMO_CORDIC_W-1:0] rot_y_s2;
+  reg  [TMO_CORDIC_W-1:0] rot_x_s2;
+  reg  [TMO_CORDIC_W-1:0] rot_y_s2;
 
   always @(posedge clk) begin
     rot_x_s2 <= (in_re_s1[TMO_SAMPLE_W-1] ? -in_re : in_re) << TMO_CORDIC_FRAC;
@@ -90,11 +90,11 @@ module tmo_bfg_lane #(
   // Every product is cut to its spec width by a bit select, so some bits go unread.
   // verilator lint_off UNUSEDSIGNAL
   wire [GAIN_PROD_W-1:0] gain_prod;
-  wire [ POW_PROD_W-1:0] pow2_prod;
-  wire [ POW_PROD_W-1:0] pow3_prod;
-  wire [ POW_PROD_W-1:0] pow4_prod;
-  wire [ POW_PROD_W-1:0] pow5_prod;
-  wire [ POW_PROD_W-1:0] pow6_prod;
+  wire [POW_PROD_W-1:0] pow2_prod;
+  wire [POW_PROD_W-1:0] pow3_prod;
+  wire [POW_PROD_W-1:0] pow4_prod;
+  wire [POW_PROD_W-1:0] pow5_prod;
+  wire [POW_PROD_W-1:0] pow6_prod;
   // verilator lint_on UNUSEDSIGNAL
 
   // STAGE 12: CORDIC GAIN
@@ -107,10 +107,10 @@ module tmo_bfg_lane #(
   end
 
   // STAGE 13: W2
-  wire [TMO_POW_W-1:0] e1_s12 = {env_s12, {E1_SHL{1'b0}}};
+  wire [ TMO_POW_W-1:0] e1_s12 = {env_s12, {E1_SHL{1'b0}}};
 
-  reg [ TMO_ENV_W-1:0] env_s13;
-  reg [TMO_WIDE_W-1:0] pow2_s13;
+  reg  [ TMO_ENV_W-1:0] env_s13;
+  reg  [TMO_WIDE_W-1:0] pow2_s13;
 
   assign pow2_prod = e1_s12 * e1_s12;
 
@@ -120,13 +120,13 @@ module tmo_bfg_lane #(
   end
 
   // STAGE 14: W3 AND W4
-  wire [TMO_POW_W-1:0] e1_s13 = {env_s13, {E1_SHL{1'b0}}};
-  wire [TMO_POW_W-1:0] root2_s13 = pow2_s13[ROOT_SHR+:TMO_POW_W];
+  wire [ TMO_POW_W-1:0] e1_s13 = {env_s13, {E1_SHL{1'b0}}};
+  wire [ TMO_POW_W-1:0] root2_s13 = pow2_s13[ROOT_SHR+:TMO_POW_W];
 
-  reg [ TMO_ENV_W-1:0] env_s14;
-  reg [TMO_WIDE_W-1:0] pow2_s14;
-  reg [TMO_WIDE_W-1:0] pow3_s14;
-  reg [TMO_WIDE_W-1:0] pow4_s14;
+  reg  [ TMO_ENV_W-1:0] env_s14;
+  reg  [TMO_WIDE_W-1:0] pow2_s14;
+  reg  [TMO_WIDE_W-1:0] pow3_s14;
+  reg  [TMO_WIDE_W-1:0] pow4_s14;
 
   assign pow3_prod = root2_s13 * e1_s13;
   assign pow4_prod = root2_s13 * root2_s13;
@@ -139,16 +139,16 @@ module tmo_bfg_lane #(
   end
 
   // STAGE 15: W5 AND W6
-  wire [TMO_POW_W-1:0] e1_s14 = {env_s14, {E1_SHL{1'b0}}};
-  wire [TMO_POW_W-1:0] root2_s14 = pow2_s14[ROOT_SHR+:TMO_POW_W];
-  wire [TMO_POW_W-1:0] root4_s14 = pow4_s14[ROOT_SHR+:TMO_POW_W];
+  wire [ TMO_POW_W-1:0] e1_s14 = {env_s14, {E1_SHL{1'b0}}};
+  wire [ TMO_POW_W-1:0] root2_s14 = pow2_s14[ROOT_SHR+:TMO_POW_W];
+  wire [ TMO_POW_W-1:0] root4_s14 = pow4_s14[ROOT_SHR+:TMO_POW_W];
 
-  reg [ TMO_ENV_W-1:0] env_s15;
-  reg [TMO_WIDE_W-1:0] pow2_s15;
-  reg [TMO_WIDE_W-1:0] pow3_s15;
-  reg [TMO_WIDE_W-1:0] pow4_s15;
-  reg [TMO_WIDE_W-1:0] pow5_s15;
-  reg [TMO_WIDE_W-1:0] pow6_s15;
+  reg  [ TMO_ENV_W-1:0] env_s15;
+  reg  [TMO_WIDE_W-1:0] pow2_s15;
+  reg  [TMO_WIDE_W-1:0] pow3_s15;
+  reg  [TMO_WIDE_W-1:0] pow4_s15;
+  reg  [TMO_WIDE_W-1:0] pow5_s15;
+  reg  [TMO_WIDE_W-1:0] pow6_s15;
 
   assign pow5_prod = root4_s14 * e1_s14;
   assign pow6_prod = root4_s14 * root2_s14;
@@ -208,9 +208,9 @@ module tmo_bfg_lane #(
   wire [ TMO_BASIS_W-1:0] base_re = {data_re_s17, {TMO_B0_SHL{1'b0}}};
   wire [ TMO_BASIS_W-1:0] base_im = {data_im_s17, {TMO_B0_SHL{1'b0}}};
 
-  reg [TMO_BASIS_W-1:0] base_re_s18;
-  reg [TMO_BASIS_W-1:0] base_im_s18;
-  reg [ TMO_GSUM_W-1:0] base_gsum_s18;
+  reg  [ TMO_BASIS_W-1:0] base_re_s18;
+  reg  [ TMO_BASIS_W-1:0] base_im_s18;
+  reg  [  TMO_GSUM_W-1:0] base_gsum_s18;
 
   always @(posedge clk) begin
     base_re_s18   <= base_re;

@@ -41,9 +41,9 @@ module tmo_bfg_term (
   wire [TMO_BASIS_W-1:0] basis_re = {basis_re_s17[KEEP_W-1], basis_re_s17};
   wire [TMO_BASIS_W-1:0] basis_im = {basis_im_s17[KEEP_W-1], basis_im_s17};
 
-  reg [TMO_BASIS_W-1:0] basis_re_s18;
-  reg [TMO_BASIS_W-1:0] basis_im_s18;
-  reg [ TMO_GSUM_W-1:0] gsum_s18;
+  reg  [TMO_BASIS_W-1:0] basis_re_s18;
+  reg  [TMO_BASIS_W-1:0] basis_im_s18;
+  reg  [ TMO_GSUM_W-1:0] gsum_s18;
 
   always @(posedge clk) begin
     basis_re_s18 <= basis_re;

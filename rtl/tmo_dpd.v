@@ -47,57 +47,57 @@ module tmo_dpd #(
   localparam integer TERMS_W = LANES * TMO_TERMS_MAX * TMO_TERM_W;
 
   // RESET
-  wire rst_sync_n;
+  wire               rst_sync_n;
 
   // SETTINGS
-  wire        csr_tx_en;
-  wire        csr_bypass;
-  wire [15:0] csr_gain;
-  wire [23:0] csr_shift;
-  wire [ 7:0] csr_txon_dly;
-  wire [63:0] csr_sync_load;
+  wire               csr_tx_en;
+  wire               csr_bypass;
+  wire [       15:0] csr_gain;
+  wire [       23:0] csr_shift;
+  wire [        7:0] csr_txon_dly;
+  wire [       63:0] csr_sync_load;
 
   // SWAP QUEUE
-  wire        csr_push_req;
-  wire        csr_push_bank;
-  wire [63:0] csr_push_idx;
-  wire        csr_flush_host;
-  wire        in_push_done;
-  wire        in_push_ok;
-  wire [ 1:0] in_push_rej;
-  wire        eng_push_req;
-  wire        eng_push_bank;
-  wire [63:0] eng_push_idx;
-  wire        eng_push_revert;
-  wire        eng_flush;
-  wire        in_eng_push_done;
-  wire        in_eng_push_ok;
-  wire [63:0] in_count;
-  wire        in_active_bank;
-  wire [ 1:0] in_bank_lock;
-  wire        in_draining;
-  wire [ 2:0] in_swq_count;
-  wire [ 2:0] in_swq_eng_count;
-  wire        in_push_busy;
-  wire        in_sync_busy;
-  wire        in_ev_fire;
-  wire        in_ev_fire_bank;
-  wire [ 1:0] in_ev_fire_src;
-  wire        in_ev_late;
-  wire        in_ev_sync_moved;
+  wire               csr_push_req;
+  wire               csr_push_bank;
+  wire [       63:0] csr_push_idx;
+  wire               csr_flush_host;
+  wire               in_push_done;
+  wire               in_push_ok;
+  wire [        1:0] in_push_rej;
+  wire               eng_push_req;
+  wire               eng_push_bank;
+  wire [       63:0] eng_push_idx;
+  wire               eng_push_revert;
+  wire               eng_flush;
+  wire               in_eng_push_done;
+  wire               in_eng_push_ok;
+  wire [       63:0] in_count;
+  wire               in_active_bank;
+  wire [        1:0] in_bank_lock;
+  wire               in_draining;
+  wire [        2:0] in_swq_count;
+  wire [        2:0] in_swq_eng_count;
+  wire               in_push_busy;
+  wire               in_sync_busy;
+  wire               in_ev_fire;
+  wire               in_ev_fire_bank;
+  wire [        1:0] in_ev_fire_src;
+  wire               in_ev_late;
+  wire               in_ev_sync_moved;
 
   // STAGE 1
-  wire        in_valid_s1;
-  wire [63:0] in_data_s1;
-  wire [63:0] in_idx_s1;
-  wire [ 1:0] in_bank_s1;
-  wire [ 1:0] in_byp_s1;
-  wire [ 1:0] in_txon_s1;
-  wire        in_txen_s1;
-  wire        in_gap_s1;
-  wire        in_sync_s1;
-  wire [15:0] in_gain_s1;
-  wire [23:0] in_shift_s1;
+  wire               in_valid_s1;
+  wire [       63:0] in_data_s1;
+  wire [       63:0] in_idx_s1;
+  wire [        1:0] in_bank_s1;
+  wire [        1:0] in_byp_s1;
+  wire [        1:0] in_txon_s1;
+  wire               in_txen_s1;
+  wire               in_gap_s1;
+  wire               in_sync_s1;
+  wire [       15:0] in_gain_s1;
+  wire [       23:0] in_shift_s1;
 
   // BASIS
   wire               bfg_valid_s18;
@@ -107,43 +107,43 @@ module tmo_dpd #(
   wire [        1:0] bfg_sat_s16;
 
   // CONVOLUTION
-  wire [63:0] cnv_data_s27;
-  wire [ 1:0] cnv_sat_s27;
-  wire        csr_cf_we;
-  wire        csr_cf_bank;
-  wire [ 5:0] csr_cf_addr;
-  wire        csr_cf_im;
-  wire [17:0] csr_cf_data;
-  wire        csr_cf_rd_req;
-  wire        csr_cf_rd_bank;
-  wire [ 5:0] csr_cf_rd_addr;
-  wire        csr_cf_rd_im;
-  wire        cnv_cf_rd_valid;
-  wire [17:0] cnv_cf_rd_data;
-  wire        eng_cf_we;
-  wire        eng_cf_bank;
-  wire [ 5:0] eng_cf_addr;
-  wire [17:0] eng_cf_re;
-  wire [17:0] eng_cf_im;
-  wire        eng_cf_rd_req;
-  wire        eng_cf_rd_bank;
-  wire [ 5:0] eng_cf_rd_addr;
-  wire        cnv_eng_rd_valid;
-  wire [35:0] cnv_eng_rd_data;
+  wire [       63:0] cnv_data_s27;
+  wire [        1:0] cnv_sat_s27;
+  wire               csr_cf_we;
+  wire               csr_cf_bank;
+  wire [        5:0] csr_cf_addr;
+  wire               csr_cf_im;
+  wire [       17:0] csr_cf_data;
+  wire               csr_cf_rd_req;
+  wire               csr_cf_rd_bank;
+  wire [        5:0] csr_cf_rd_addr;
+  wire               csr_cf_rd_im;
+  wire               cnv_cf_rd_valid;
+  wire [       17:0] cnv_cf_rd_data;
+  wire               eng_cf_we;
+  wire               eng_cf_bank;
+  wire [        5:0] eng_cf_addr;
+  wire [       17:0] eng_cf_re;
+  wire [       17:0] eng_cf_im;
+  wire               eng_cf_rd_req;
+  wire               eng_cf_rd_bank;
+  wire [        5:0] eng_cf_rd_addr;
+  wire               cnv_eng_rd_valid;
+  wire [       35:0] cnv_eng_rd_data;
 
   // OUTPUT
-  wire [ 1:0] out_sat_s31;
+  wire [        1:0] out_sat_s31;
 
   // ADAPTATION WINDOW
-  wire        csr_adp_wr;
-  wire        csr_adp_rd;
-  wire [ 7:0] csr_adp_addr;
-  wire [31:0] csr_adp_wdata;
-  wire        adp_ack;
-  wire [31:0] adp_rdata;
-  wire        adp_err;
-  wire        adp_busy;
-  wire [ 4:0] adp_events;
+  wire               csr_adp_wr;
+  wire               csr_adp_rd;
+  wire [        7:0] csr_adp_addr;
+  wire [       31:0] csr_adp_wdata;
+  wire               adp_ack;
+  wire [       31:0] adp_rdata;
+  wire               adp_err;
+  wire               adp_busy;
+  wire [        4:0] adp_events;
 
   tmo_rst_sync u_rst_sync (
       .clk       (clk),
