@@ -1,0 +1,139 @@
+TMO_ROOT := $(CURDIR)
+
+RTL_DIR      ?= $(TMO_ROOT)/rtl
+RTL_FILELIST ?= $(RTL_DIR)/tmo_dpd.f
+BUILD_DIR    ?= $(TMO_ROOT)/build
+TOP          := tmo_dpd
+
+# Test fragments append their targets here.
+TEST_TARGETS :=
+TEST_JOBS    ?= $(shell nproc)
+
+# Units whose own tests pass, so that their mutants run.
+MUTANT_UNITS :=
+
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+include syn/asap7.mk
+include dv/tb/tb.mk
+include dv/harness/harness.mk
+include $(wildcard dv/unit/*/unit.mk)
+
+# BUILDS
+BUILDS               := full nocross noadp
+BUILD_PARAMS_full    := CROSS_EN=1 ADP_EN=1
+BUILD_PARAMS_nocross := CROSS_EN=0 ADP_EN=1
+BUILD_PARAMS_noadp   := CROSS_EN=1 ADP_EN=0
+
+LINT_DIR     := $(TMO_ROOT)/rtl/lint
+RTL_SOURCES   = $(wildcard $(RTL_DIR)/*.v)
+
+VERILATOR_TARGETS := $(addprefix lint-verilator-,$(BUILDS))
+SLANG_TARGETS     := $(addprefix lint-slang-,$(BUILDS))
+ELAB_TARGETS      := $(addprefix elab-,$(BUILDS))
+
+.PHONY: help lint lint-verilator lint-slang lint-verible format-check test elab synth \
+  mutants check-tools clean $(VERILATOR_TARGETS) $(SLANG_TARGETS) $(ELAB_TARGETS)
+
+help:
+	@echo "make lint          Verilator -Wall and slang on every build, Verible lint and format"
+	@echo "make test          every test target: $(or $(strip $(TEST_TARGETS)),none defined)"
+	@echo "make elab          synthesis lint of every build: no latch, loop, undriven or multiply driven net"
+	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
+	@echo "make nmse          NMSE of the datapath against the double-precision model"
+	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
+	@echo "make format-check  Verible format check of rtl/*.v (part of lint)"
+	@echo "make check-tools   the tools that CI needs are on PATH"
+	@echo "make clean         remove build/"
+	@echo "Builds: full ($(BUILD_PARAMS_full)), nocross ($(BUILD_PARAMS_nocross)), noadp ($(BUILD_PARAMS_noadp))"
+
+# LINT
+lint: lint-verilator lint-slang lint-verible format-check
+
+lint-verilator: $(VERILATOR_TARGETS)
+
+$(VERILATOR_TARGETS): lint-verilator-%:
+	verilator --lint-only -Wall --Mdir $(BUILD_DIR)/lint/$* --top-module $(TOP) \
+	  $(LINT_DIR)/verilator.vlt \
+	  -F $(RTL_FILELIST) $(addprefix -G,$(BUILD_PARAMS_$*))
+	@echo "lint: Verilator clean on the $* build"
+
+lint-slang: $(SLANG_TARGETS)
+
+$(SLANG_TARGETS): lint-slang-%:
+	slang --quiet --top $(TOP) -F $(LINT_DIR)/slang.f -F $(RTL_FILELIST) \
+	  $(addprefix -G ,$(BUILD_PARAMS_$*))
+	@echo "lint: slang clean on the $* build"
+
+lint-verible:
+	verible-verilog-lint --rules_config $(LINT_DIR)/verible.rules $(RTL_SOURCES)
+	@echo "lint: Verible clean on $(words $(RTL_SOURCES)) files"
+
+format-check:
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 \
+	    || { echo "format: $$file differs from verible-verilog-format"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "format: $(words $(RTL_SOURCES)) files clean"; fi; \
+	exit $$status
+
+# TESTS
+# Each target runs in a make of its own, so one failure does not stop the rest.
+test:
+	@if [ -z "$(strip $(TEST_TARGETS))" ]; then \
+	  echo "test: no test targets are defined"; exit 1; fi
+	@mkdir -p $(BUILD_DIR)/test
+	@rm -f $(BUILD_DIR)/test/results.txt
+	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -I {} sh -c \
+	  'start=$$(date +%s); \
+	   if $(MAKE) --no-print-directory {} > $(BUILD_DIR)/test/{}.log 2>&1; \
+	   then result=PASS; else result=FAIL; fi; \
+	   echo "$$result {} ($$(( $$(date +%s) - start )) s)" | tee -a $(BUILD_DIR)/test/results.txt'
+	@for name in $$(awk '$$1 == "FAIL" {print $$2}' $(BUILD_DIR)/test/results.txt); do \
+	  echo "---- $$name, last lines of $(BUILD_DIR)/test/$$name.log"; \
+	  tail -n 25 $(BUILD_DIR)/test/$$name.log; \
+	done
+	@passed=$$(grep -c '^PASS' $(BUILD_DIR)/test/results.txt); \
+	failed=$$(grep -c '^FAIL' $(BUILD_DIR)/test/results.txt); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -eq $(words $(TEST_TARGETS))
+
+# SYNTHESIS LINT
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call tmo_elab,$(RTL_FILELIST),$(TOP),$(BUILD_PARAMS_$*),$(BUILD_DIR)/elab/$*.log)
+	@echo "elab: the $* build is clean"
+
+# SYNTHESIS
+SYNTH_BUILD ?= full
+
+SYNTH_UNITS ?= tmo_in tmo_bfg tmo_cnv tmo_out tmo_csr
+SYNTH_DIR   := $(BUILD_DIR)/synth
+
+# The flat build gives the netlist and its figures. Keeping the units apart
+# costs area and slack, so a second build does that only for the unit table.
+synth:
+	@$(call tmo_synth,$(RTL_FILELIST),$(TOP),$(BUILD_PARAMS_$(SYNTH_BUILD)),$(SYNTH_DIR),)
+	@$(call tmo_synth,$(RTL_FILELIST),$(TOP),$(BUILD_PARAMS_$(SYNTH_BUILD)),$(SYNTH_DIR)/units,$(SYNTH_UNITS)) > /dev/null
+	@{ echo; echo "per unit, from a second build with the units kept apart ($(SYNTH_DIR)/units):"; \
+	  sed -n -E '/^(cells|area) /p; /^module/,/^$$/p' $(SYNTH_DIR)/units/summary.txt; } \
+	  | tee -a $(SYNTH_DIR)/summary.txt
+
+# MUTANTS
+MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS    ?= 2
+
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: no unit is listed in MUTANT_UNITS, so none can run"; exit 1; fi
+	python3 dv/mutants/run_mutants.py --root $(TMO_ROOT) --units "$(MUTANT_UNITS)" \
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
+
+check-tools:
+	@$(tmo_check_tools)
+
+clean:
+	rm -rf $(BUILD_DIR)
