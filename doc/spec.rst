@@ -312,8 +312,8 @@ case. A push is rejected, in this order of precedence:
 2. LEAD, when ``d(idx, C) < 64`` (TMO_MIN_LEAD);
 3. ORDER, when ``d(idx, tail) < 2`` for the tail entry held at the start of
    the check, or for the tail entry left by a sync rule that acts during the
-   check, or when a revert push finds the queue not empty at the start of
-   its check.
+   check or at its verdict edge, or when a revert push finds the queue not
+   empty at the start of its check.
 
 Two entries therefore never fall in one beat, and a revert entry is always
 at the head. The engine pushes a revert only when it halts, and then the
@@ -368,9 +368,10 @@ Flushes
 ~~~~~~~
 
 A write of SWAP_CTRL.FLUSH accepted at edge e removes every host entry at
-edge e+1. Clearing the adaptation enable removes every engine entry and
-cancels an engine push in check. A revert entry, and a revert push in check,
-stay. An entry that fires at the edge of a flush takes effect.
+edge e+1, and an entry joining at e+1 stays. Clearing the adaptation enable
+removes every engine entry and cancels an engine push in check. A revert
+entry, and a revert push in check, stay. An entry that fires at the edge of
+a flush takes effect.
 
 Bank lock
 ~~~~~~~~~

@@ -49,10 +49,19 @@ reset            no output valid in reset, stream ready within four edges of
                  the release and never falling outside reset
 ================ ==============================================================
 
+The model marks a read of STATUS, SWAP_STATUS or a saturation counter as not
+exact when it is accepted within two clocks of an event that changes the
+register, because the register may follow the event by up to two clocks. For
+SWAP_STATUS the events are pushes, verdicts, firings, the start and end of a
+sync check, restarts, flushes and any other change of a field (the drain
+ending, for one).
+
 A mismatch is an ``$error`` with the test, cycle, expected and seen values
 (for a beat also the input beat). A test that expects a particular outcome
 from the specification, such as SLVERR for a push at n+1, checks it on its own
-as well, so that an error shared by the model and the design still shows. A
+as well, so that an error shared by the model and the design still shows.
+Such a check of STATUS, SWAP_STATUS or a counter waits three clocks before
+its read. A
 run ends with the cover table and one ``TB_SUMMARY`` line, and exits non-zero
 on any error or failed assertion. A watchdog ends a run that passes its clock
 limit, and an AXI4-Lite transfer that hangs for 3,000 clocks is an error.
@@ -102,9 +111,11 @@ push_order    n and n+1 (ORDER, SWAP_REJECTED), n and n+2 on each lane parity   
 sync_jump     forward jump dropping entries at distances 62 and behind and         R2
               keeping 64 (SWAP_LATE, SYNC_MOVED), backward jump keeping both
               entries, a jump from a gap clock, a jump on the beat of a due
-              swap (nothing fires, the entry fires later), FLUSH at the edge
-              that ends a check (SWAP_LATE), and a second jump two edges
-              later restarting the check with its own value
+              swap (nothing fires, the entry fires later), FLUSH accepted at
+              t+2 so that it removes at the edge that ends the check
+              (SWAP_LATE set) and at t+1 (nothing left to drop, SWAP_LATE
+              clear), and a second jump two edges later restarting the check
+              with its own value
 sync_reload   periodic sync that reloads the count, with swaps on the sync         R2
               beat and on the next beat, with and without gaps, and no
               SYNC_MOVED or SWAP_LATE
@@ -114,8 +125,16 @@ sync_in_check a sync moving the count 0 to 3 edges after a push is accepted,    
               is accepted for 0 to 2 and refused at 3)
 flush_far     a backward sync strands a host entry far ahead, a push near the      S1
               new count is refused ORDER, FLUSH removes the entry and pushes
-              near the new count are accepted, and FLUSH at the edge where
-              the head fires lets that entry take effect
+              near the new count are accepted; with entries in consecutive
+              beats, FLUSH accepted one edge before the head fires lets the
+              head take effect and removes the next one, and FLUSH accepted
+              at the edge where the head fires lets both take effect, since
+              the second fires at the flush edge
+order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a backward      S2
+              sync to L that drops B at t+3; a push at L + 100 accepted at
+              t+1, t+2 or t+3 is refused ORDER against A, the tail that the
+              rule leaves, and one accepted at t passes, because the rule
+              acts at its verdict edge
 sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and        S4
               COUNT_HI), two pulses before one beat take the SYNC_LOAD value
               of the beat, a held pulse and a beat pulse apply once, a level
@@ -190,7 +209,9 @@ a_bresp_legal             only OKAY and SLVERR, on both channels
 
 The reset assertions wait for a second edge in reset. A register behind the
 reset synchronizer that starts low sees no falling edge in simulation, so it
-clears only at the first clock, which a random start state shows.
+clears only at the first clock, which a random start state shows. The
+testbench holds ``rst_n`` low from time zero for the first five edges, so
+every checker sees reset before the first release.
 
 The unit checkers ``tmo_in_chk.sv``, ``tmo_bfg_chk.sv``, ``tmo_cnv_chk.sv``,
 ``tmo_out_chk.sv`` and ``tmo_axil_chk.sv`` are listed by name in

@@ -666,9 +666,9 @@ void run_push(Bench &bench, long lead, int bank, long sync_delay) {
 }
 
 // An entry lead samples past a new SYNC_LOAD, then the sync that moves the count
-// there and so drops the entry, with a FLUSH flush_delay clocks after the sync
-// or a SWAP_STATUS read probe_delay clocks after it (none when 0). STATUS is
-// cleared first so that SWAP_LATE shows this check alone.
+// there and so drops the entry, with a FLUSH accepted flush_delay clocks after
+// the sync or a SWAP_STATUS read probe_delay clocks after it (none when 0).
+// STATUS is cleared first so that SWAP_LATE shows this check alone.
 void run_late_check(Bench &bench, long lead, long flush_delay, long probe_delay) {
   bench.write(TMO_REG_STATUS, 0xFFFFFFFFu);
   const uint64_t load = read_count(bench) + 5000;
@@ -685,7 +685,7 @@ void run_late_check(Bench &bench, long lead, long flush_delay, long probe_delay)
     const long wait = flush_delay - long(bench.accept_lag());
     bench.idle(int(wait > 0 ? wait : 0));
     bench.write(TMO_REG_SWAP_CTRL, 1);
-    flush = "FLUSH at the sync edge + " + std::to_string(bench.last_accept_edge() - sync_edge);
+    flush = "FLUSH accepted at the sync edge + " + std::to_string(bench.last_accept_edge() - sync_edge);
   } else if (probe_delay > 0) {
     const long wait = probe_delay - long(bench.read_lag());
     bench.idle(int(wait > 0 ? wait : 0));

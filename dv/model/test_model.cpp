@@ -870,8 +870,9 @@ void test_sync_rule() {
     CHECK_EQ(b.q.sync_busy(), 0);
   }
 
-  // FLUSH at the edge where the check ends: a dropped entry still sets SWAP_LATE
-  for (int flush_at = 2; flush_at <= 3; ++flush_at) {
+  // FLUSH accepted at t+k removes at t+k+1. Removed at t+3 by the flush and
+  // the rule together, the entry below L + 64 still sets SWAP_LATE.
+  for (int flush_at = 1; flush_at <= 3; ++flush_at) {
     BlockModel m;
     m.init(true, false);
     int reason = 0;
@@ -882,13 +883,223 @@ void test_sync_rule() {
     idle(m, 2);
     m.edge(true, 0, true, true, false, 0);  // t, count moves to 60
     CHECK_EQ(m.accepted().in.sync_moved, 1);
-    for (int k = 1; k <= 3; ++k) {
+    for (int k = 1; k <= 4; ++k) {
       m.edge(true, 0, false, true, false, 0);
+      if (k == flush_at + 1) CHECK_EQ(m.ingress().events().flushed, k == 2 ? 2 : 1);
       if (k == flush_at) m.write(kRegSwapCtrl, 1, 0xF);
     }
     CHECK_EQ(m.ingress().entries(), 0);
-    CHECK_EQ((m.status() >> kStSwapLate) & 1, flush_at == 3 ? 1 : 0);
+    CHECK_EQ((m.status() >> kStSwapLate) & 1, flush_at == 1 ? 0 : 1);
   }
+}
+
+// FLUSH TIMING
+void test_flush_timing() {
+  // accepted at e: the entries stay through e, and go at e+1
+  {
+    BlockModel m;
+    m.init(true, false);
+    int reason = 0;
+    idle(m, 1);
+    CHECK_EQ(push(m, 100, 1, &reason), kRespOkay);
+    CHECK_EQ(push(m, 200, 0, &reason), kRespOkay);
+    m.edge(false, 0, false, true, false, 0);
+    CHECK_EQ(m.write(kRegSwapCtrl, 0xFFFFFFFEu, 0xF), kRespOkay);  // FLUSH bit clear
+    CHECK_EQ(m.ingress().flush_pending(), 0);
+    m.edge(false, 0, false, true, false, 0);
+    CHECK_EQ(m.write(kRegSwapCtrl, 1, 0x0), kRespOkay);  // whole word, whatever WSTRB
+    CHECK_EQ(m.ingress().entries(), 2);
+    int resp = 0, exact = 0;
+    CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact) & 7u, 2u);
+    CHECK_EQ(exact, 0);
+    m.edge(false, 0, false, true, false, 0);
+    CHECK_EQ(m.ingress().events().flushed, 2);
+    CHECK_EQ(m.ingress().entries(), 0);
+    CHECK_EQ((m.status() >> kStSwapLate) & 1, 0);
+  }
+
+  // the entry due at e+1 fires and takes effect, the one due at e+2 goes
+  {
+    QueueBench b;
+    b.edges(10);
+    host_entry(b, 100, 1);
+    host_entry(b, 102, 0);
+    while (b.q.count() < 98) b.edge();
+    b.edge();  // e, i0 = 98
+    b.q.request_flush_host();
+    CHECK_EQ(b.q.entries(), 2);
+    b.edge();  // e+1, i0 = 100
+    CHECK_EQ(b.ev().fire, 1);
+    CHECK_EQ(b.ev().fire_bank, 1);
+    CHECK_EQ(b.ev().flushed, 1);
+    CHECK_EQ(b.q.entries(), 0);
+    CHECK_EQ(b.q.active_bank(), 1);
+    b.edge();  // e+2, i0 = 102
+    CHECK_EQ(b.ev().fire, 0);
+    CHECK_EQ(b.q.active_bank(), 1);
+  }
+
+  // a flush leaves a host push in check alone, and revert entries too
+  {
+    QueueBench b;
+    b.edges(10);
+    engine_entry(b, 1000, 1, true);
+    CHECK_EQ(b.q.host_push(0, 1100), kRejNone);
+    b.q.request_flush_host();
+    b.edge();
+    CHECK_EQ(b.ev().flushed, 0);
+    b.edges(2);
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.entries(), 2);
+    b.q.request_flush_host();
+    b.edge();
+    CHECK_EQ(b.ev().flushed, 1);
+    CHECK_EQ(b.q.entries(), 1);
+    CHECK_EQ(b.q.queue().front().src, kSrcRevert);
+  }
+}
+
+// ORDER AGAINST THE TAIL LEFT BY A SYNC RULE
+// A sits 2^63 - 10 past L and B 121 after it, so B is behind L and the rule at
+// t+3 drops it. A push P = L + 100 passes against B, the tail at the start of
+// its check, and fails against A, the tail left by the rule, also when the
+// rule acts at its verdict edge.
+void test_order_rule_tail() {
+  for (int delay = 0; delay <= 3; ++delay) {
+    QueueBench b;
+    b.edges(10);
+    const uint64_t load = b.q.count() - 1000;
+    const uint64_t a = load + (uint64_t(1) << 63) - 10;
+    host_entry(b, a, 1);
+    host_entry(b, a + 121, 1);
+    b.load = load;
+    b.edge(true, true);  // t
+    CHECK_EQ(b.in.sync_moved, 1);
+    b.edges(delay);
+    CHECK_EQ(b.q.host_push(0, load + 100), kRejNone);  // accepted at t + delay
+    CHECK_EQ(b.q.check().tail, a + 121 - (delay == 3 ? 121 : 0));
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().host_verdict, 1);
+    CHECK_EQ(b.ev().host_ok, 0);
+    CHECK_EQ(b.q.last_reject(), kRejOrder);
+    CHECK_EQ(b.q.entries(), 1);
+    CHECK_EQ(b.q.queue().front().idx, a);
+  }
+
+  // the rule empties the queue: nothing to be in order with
+  {
+    QueueBench b;
+    b.edges(10);
+    host_entry(b, 500, 1);
+    b.load = 2000;
+    b.edge(true, true);
+    b.edge();
+    CHECK_EQ(b.q.host_push(0, 2100), kRejNone);
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.entries(), 1);
+  }
+
+  // a revert moved to L + 64 by the rule is the tail for a push at L + 65
+  {
+    QueueBench b;
+    b.edges(10);
+    engine_entry(b, 5000, 1, true);
+    b.load = 100;
+    b.edge(true, true);  // t
+    b.edge();
+    CHECK_EQ(b.q.host_push(0, 165), kRejNone);  // d(165, 5000) < 2 already
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().host_ok, 0);
+    CHECK_EQ(b.q.queue().front().idx, 164);
+  }
+}
+
+// SWAP_STATUS WITHIN TWO CLOCKS OF AN EVENT
+void test_swap_status_window() {
+  BlockModel m;
+  m.init(true, false);
+  int reason = 0, resp = 0, exact = 0;
+  idle(m, 5);
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact), 0x20u);
+  CHECK_EQ(exact, 1);
+
+  // push accepted at e is live at once, the verdict at e+3 is an event again
+  m.write(kRegSwapIdxLo, 1000, 0xF);
+  m.edge(false, 0, false, true, false, 0);
+  m.write(kRegSwapPush, 1, 0xF);
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  for (int k = 1; k <= 5; ++k) {
+    m.edge(false, 0, false, true, false, 0);
+    m.read(kRegSwapStatus, &resp, &exact);
+    CHECK_EQ(exact, 0);
+  }
+  m.edge(false, 0, false, true, false, 0);  // verdict + 3
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact), 0x61u);
+  CHECK_EQ(exact, 1);
+
+  // a sync check: start, pending and end
+  m.write(kRegSyncLoadLo, 50, 0xF);
+  idle(m, 2);
+  m.edge(true, 0, true, true, false, 0);  // t
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact) >> 9 & 1u, 1u);
+  CHECK_EQ(exact, 0);
+  idle(m, 2);
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  m.edge(false, 0, false, true, false, 0);  // t+3, the rule keeps 1000
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  idle(m, 3);
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact), 0x61u);
+  CHECK_EQ(exact, 1);
+
+  // a rejection changes the reason field
+  CHECK_EQ(push(m, 10, 0, &reason), kRespSlverr);
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  idle(m, 3);
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact), 0x61u | uint32_t(kRejLead) << 10);
+  CHECK_EQ(exact, 1);
+
+  // a flush of the entry, one clock later
+  m.write(kRegSwapCtrl, 1, 0xF);
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  m.edge(false, 0, false, true, false, 0);
+  m.read(kRegSwapStatus, &resp, &exact);
+  CHECK_EQ(exact, 0);
+  idle(m, 3);
+  CHECK_EQ(m.read(kRegSwapStatus, &resp, &exact), 0x20u | uint32_t(kRejLead) << 10);
+  CHECK_EQ(exact, 1);
+}
+
+// SYNC AFTER RESET: the level before the first edge counts as low
+void test_sync_after_reset() {
+  BlockModel m;
+  m.init(true, false);
+  m.write(kRegSyncLoadLo, 900, 0xF);
+  idle(m, 3);
+  m.edge(true, 0, true, true, false, 0);
+  CHECK_EQ(m.accepted().in.i0, 900);
+  m.edge(true, 0, true, true, false, 0);  // still high, no event
+  CHECK_EQ(m.accepted().in.i0, 902);
+
+  // high into reset and high at the first edge after it: one event
+  m.reset();
+  m.edge(true, 0, true, true, false, 0);
+  CHECK_EQ(m.accepted().in.sync_applied, 1);
+  CHECK_EQ(m.accepted().in.sync_moved, 0);  // SYNC_LOAD is back at zero
+  m.edge(true, 0, true, true, false, 0);
+  CHECK_EQ(m.accepted().in.sync_applied, 0);
+
+  // high at the first edge in a gap: held for the first beat
+  m.reset();
+  m.edge(false, 0, true, true, false, 0);
+  CHECK_EQ(m.ingress().sync_held(), 1);
+  m.edge(true, 0, true, true, false, 0);
+  CHECK_EQ(m.accepted().in.sync_applied, 1);
 }
 
 // REVERT PUSHES, ENGINE FLUSH AND BUSY
@@ -973,6 +1184,10 @@ int main() {
   test_sync_edge();
   test_push_and_sync();
   test_sync_rule();
+  test_flush_timing();
+  test_order_rule_tail();
+  test_swap_status_window();
+  test_sync_after_reset();
   test_revert_and_flush();
 
   // C interface

@@ -39,6 +39,7 @@ void BlockModel::reset() {
   status_ = 0;
   events_edge_ = 0;
   status_edge_ = 0;
+  swap_edge_ = 0;
   sat_edge_.fill(0);
   for (uint32_t &c : sat_count_) c = 0;
   count_hi_ = 0;
@@ -78,9 +79,14 @@ void BlockModel::edge(bool tx_valid, uint64_t tx_data, bool sync, bool tx_on, bo
   s.txon_dly = regs_.txon_dly;
 
   // ingress
+  const uint32_t swap_before = swap_status();
   IngressBeat ib;
   ingress_.edge(tx_valid, sync, tx_on, sync_load, s.txon_dly, ib);
   const IngressEvents &ev = ingress_.events();
+  const bool queue_event = ev.fire || ev.reject || ev.late > 0 || ev.sync_moved || ev.sync_check_end ||
+                           ev.host_verdict || ev.engine_verdict || ev.engine_cancelled || ev.push_restarted ||
+                           ev.flushed > 0;
+  if (queue_event || swap_status() != swap_before) swap_edge_ = edge_no_;
   if (ev.fire) raise(kStSwapFired);
   if (ev.reject) raise(kStSwapRejected);
   if (ev.late > 0) raise(kStSwapLate);
@@ -221,6 +227,7 @@ uint32_t BlockModel::read_value(uint32_t addr, const Regs &r, int *exact) {
     case kRegSwapIdxHi:
       return uint32_t(r.swap_idx >> 32);
     case kRegSwapStatus:
+      if (recent(swap_edge_)) *exact = 0;
       return swap_status();
     default:
       return 0;
@@ -294,13 +301,17 @@ int BlockModel::write(uint32_t addr, uint32_t data, uint32_t wstrb) {
                        (uint64_t(merge(uint32_t(regs_.swap_idx >> 32), data, wstrb, ~0u)) << 32);
       break;
     case kRegSwapPush:
+      swap_edge_ = edge_no_;
       if (ingress_.host_push(int(data & 1u), regs_.swap_idx) == kRejBusy) {
         raise(kStSwapRejected);
         return kRespSlverr;
       }
       return kRespVerdict;
     case kRegSwapCtrl:
-      if (data & 1u) ingress_.flush_host();
+      if (data & 1u) {
+        ingress_.request_flush_host();
+        swap_edge_ = edge_no_;
+      }
       break;
     default:
       break;

@@ -129,8 +129,8 @@ class BlockModel {
     events_edge_ |= 1u << bit;
   }
 
-  // An event may reach STATUS or a counter up to kEventSlack - 1 clocks after
-  // the model's edge, so reads that close to it are not compared.
+  // An event may reach STATUS, SWAP_STATUS or a counter up to kEventSlack - 1
+  // clocks after the model's edge, so reads that close to it are not compared.
   bool recent(uint64_t edge) const { return edge != 0 && edge_no_ - edge < kEventSlack; }
 
   bool cross_en_ = true;
@@ -142,6 +142,7 @@ class BlockModel {
   uint32_t status_ = 0;
   uint32_t events_edge_ = 0;
   uint64_t status_edge_ = 0;           // last edge at which an event set a STATUS bit
+  uint64_t swap_edge_ = 0;             // last edge at which SWAP_STATUS had an event
   std::array<uint64_t, 3> sat_edge_{};  // last edge at which each counter advanced
   uint32_t sat_count_[3] = {0, 0, 0};
   uint32_t count_hi_ = 0;

@@ -25,8 +25,8 @@ int tmo_model_write(uint32_t addr, uint32_t data, uint32_t wstrb);
 
 /* Returns the expected read data, the value held in the clock after the accept
    edge; *resp gets the response, *exact is 0 when that value is not fixed to
-   the clock (a coefficient written at the edge before, or STATUS or a saturation
-   counter within two clocks of an event). */
+   the clock (a coefficient written at the edge before, or STATUS, SWAP_STATUS or
+   a saturation counter within two clocks of an event). */
 uint32_t tmo_model_read(uint32_t addr, int *resp, int *exact);
 
 /* Expected m_axis after the current edge: returns tvalid, *data gets tdata. */

@@ -17,6 +17,7 @@ void Ingress::reset() {
   host_wait_.clear();
   engine_wait_.clear();
   engine_busy_ = false;
+  flush_pending_ = false;
   sync_pending_ = false;
   sync_load_ = 0;
   sync_end_edge_ = 0;
@@ -48,16 +49,19 @@ void Ingress::start_check(const SwapEntry &e) {
   check_.count = count_;
   check_.had_entry = !queue_.empty();
   check_.tail = queue_.empty() ? 0 : queue_.back().idx;
+  check_.rule_order = false;
   check_.start_edge = edge_no_;
   check_.verdict_edge = edge_no_ + kPushClk;
 }
 
-// Verdict from the state in the clock before the verdict edge
-int Ingress::verdict() const {
-  if (queue_.size() >= std::size_t(kQueueDepth)) return kRejFull;
+// Verdict from the state in the clock before the verdict edge, except that a
+// sync rule acting at the verdict edge leaves the tail that ORDER also sees
+int Ingress::verdict(bool full_before) const {
+  if (full_before) return kRejFull;
   if (dist(check_.entry.idx, check_.count) < kMinLead) return kRejLead;
   if (check_.had_entry && check_.entry.src == kSrcRevert) return kRejOrder;
   if (check_.had_entry && dist(check_.entry.idx, check_.tail) < kMinGap) return kRejOrder;
+  if (check_.rule_order) return kRejOrder;
   return kRejNone;
 }
 
@@ -93,7 +97,12 @@ void Ingress::engine_push(int bank, uint64_t idx, bool revert) {
 // FLUSHES
 void Ingress::flush_host() {
   for (auto it = queue_.begin(); it != queue_.end();) {
-    it = (it->src == kSrcHost) ? queue_.erase(it) : it + 1;
+    if (it->src == kSrcHost) {
+      it = queue_.erase(it);
+      events_.flushed += 1;
+    } else {
+      ++it;
+    }
   }
 }
 
@@ -131,7 +140,14 @@ void Ingress::end_sync_check() {
   }
   queue_ = kept;
   events_.revert_moved = revert_moved;
+  events_.sync_check_end = true;
   sync_pending_ = false;
+
+  // A push in check, whose verdict is at this edge or a later one, sees the
+  // tail left here in its ORDER test as well.
+  if (check_.busy && !queue_.empty() && dist(check_.entry.idx, queue_.back().idx) < kMinGap) {
+    check_.rule_order = true;
+  }
 }
 
 // A push in check when a sync moves the count at a later edge, before its verdict
@@ -160,11 +176,15 @@ void Ingress::edge(bool beat, bool sync, bool tx_on, uint64_t sync_load, uint32_
   events_.sync_event = sync_event;
   const bool sync_pending_before = sync_pending_;
 
-  // push verdict, from the state before the edge
+  // end of a sync check, on the entries held before this edge
+  const bool full_before = queue_.size() >= std::size_t(kQueueDepth);
+  if (sync_pending_ && sync_end_edge_ == edge_no_) end_sync_check();
+
+  // push verdict, FULL from the state before the edge
   bool join = false;
   SwapEntry joining;
   if (check_.busy && check_.verdict_edge == edge_no_) {
-    const int rej = verdict();
+    const int rej = verdict(full_before);
     if (check_.entry.src == kSrcHost) {
       events_.host_verdict = true;
       events_.host_ok = (rej == kRejNone);
@@ -182,9 +202,6 @@ void Ingress::edge(bool beat, bool sync, bool tx_on, uint64_t sync_load, uint32_
     }
     check_.busy = false;
   }
-
-  // end of a sync check, on the entries held before this edge
-  if (sync_pending_ && sync_end_edge_ == edge_no_) end_sync_check();
 
   // beat: indices, firing, bank tags
   bool moved = false;
@@ -235,7 +252,13 @@ void Ingress::edge(bool beat, bool sync, bool tx_on, uint64_t sync_load, uint32_
   }
   last_edge_beat_ = beat;
 
-  // an entry accepted at this edge joins behind any firing
+  // FLUSH accepted at the edge before, after any firing and the sync rule
+  if (flush_pending_) {
+    flush_host();
+    flush_pending_ = false;
+  }
+
+  // an entry accepted at this edge joins behind any firing, and no flush takes it
   if (join) queue_.push_back(joining);
 
   // a sync that moves the count starts or restarts the sync check and the push check

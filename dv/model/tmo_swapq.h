@@ -36,6 +36,7 @@ struct PushCheck {
   uint64_t count = 0;  // running count after the start edge
   bool had_entry = false;
   uint64_t tail = 0;
+  bool rule_order = false;  // too close to the tail left by a sync rule during the check
   uint64_t start_edge = 0;
   uint64_t verdict_edge = 0;
 };
@@ -61,7 +62,9 @@ struct IngressEvents {
   bool reject = false;
   int reject_code = kRejNone;
   int late = 0;  // entries dropped by a sync check
+  bool sync_check_end = false;
   bool revert_moved = false;
+  int flushed = 0;  // host entries removed by FLUSH
   bool sync_moved = false;
   bool host_verdict = false;
   bool host_ok = false;
@@ -83,6 +86,7 @@ class Ingress {
   // Requests accepted at the current edge, after edge()
   int host_push(int bank, uint64_t idx);  // kRejBusy when refused at once
   void engine_push(int bank, uint64_t idx, bool revert);
+  void request_flush_host() { flush_pending_ = true; }  // removal at the next edge
   void flush_host();
   void flush_engine();
   void set_engine_busy(bool busy) { engine_busy_ = busy; }
@@ -101,13 +105,14 @@ class Ingress {
   bool sync_busy() const { return sync_pending_; }
   uint64_t sync_end_edge() const { return sync_end_edge_; }
   bool sync_held() const { return sync_held_; }
+  bool flush_pending() const { return flush_pending_; }
   int last_reject() const { return last_reject_; }
   const IngressEvents &events() const { return events_; }
   uint64_t edges() const { return edge_no_; }
 
  private:
   void start_check(const SwapEntry &e);
-  int verdict() const;
+  int verdict(bool full_before) const;
   void end_sync_check();
   void sync_moves_push(uint64_t load);
 
@@ -123,6 +128,7 @@ class Ingress {
   std::vector<SwapEntry> host_wait_;
   std::vector<SwapEntry> engine_wait_;
   bool engine_busy_ = false;
+  bool flush_pending_ = false;
   bool sync_pending_ = false;
   uint64_t sync_load_ = 0;
   uint64_t sync_end_edge_ = 0;

@@ -18,7 +18,7 @@ TB_MODEL_ADP ?= 0
 
 # TESTS AND BUILDS
 TB_TESTS := regs rw_same swap_odd swap_wrap push_order sync_jump sync_reload \
-  sync_in_check flush_far sync_gap shadow_write sat_bfg worst_sum sat_cnt \
+  sync_in_check flush_far order_rule sync_gap shadow_write sat_bfg worst_sum sat_cnt \
   bypass latency txon reset_mid random
 TB_TESTS_REDUCED := regs latency random
 TB_SEED := 1

@@ -78,7 +78,7 @@ class tb_env;
     end
 
     tmo_model_init(cross_en, model_adp);
-    vif.rst_n = 1'b1;
+    vif.rst_n = 1'b0;
     vif.s_axis_tx_tvalid = 1'b0;
     vif.s_axis_tx_tdata = '0;
     vif.s_axis_obs_tvalid = 1'b0;
@@ -95,11 +95,6 @@ class tb_env;
     vif.s_axil_araddr = '0;
     vif.s_axil_rready = 1'b0;
     reset_left = 4;
-
-    // A falling edge on rst_n, so that the asynchronous reset acts before the
-    // first clock edge whatever state the registers start in
-    #(TB_TEST_AT);
-    vif.rst_n = 1'b0;
 
     $display("%s: seed %0d, CROSS_EN %0d, ADP_EN %0d, model adaptation %0d", test_name, seed,
              cross_en, adp_en, model_adp);

@@ -3,7 +3,9 @@ interface tb_if (
     input logic clk
 );
 
-  logic        rst_n;
+  // Low from time zero, so that the checkers see reset at the first edges of
+  // a run that starts from a random state
+  logic        rst_n = 1'b0;
 
   // TRANSMIT STREAMS
   logic        s_axis_tx_tvalid;

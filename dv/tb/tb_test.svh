@@ -106,8 +106,13 @@ class tb_test;
       env.sb.intent($sformatf("%s: response %0d, expected %0d", what, op.resp, resp));
   endfunction
 
+  // STATUS, SWAP_STATUS and the counters may follow an event by two clocks, so
+  // a read of them waits three clocks first
   task expect_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, string what);
     tb_axil_op op;
+    if (addr == TMO_REG_STATUS || addr == TMO_REG_SWAP_STATUS ||
+        (addr >= TMO_REG_SAT_BFG && addr <= TMO_REG_SAT_OUT))
+      tick(3);
     rd(addr, op);
     expect_resp(op, TB_OKAY, what);
     if (!op.abandoned && (op.rdata & mask) != (value & mask)) begin

@@ -659,6 +659,7 @@ function automatic tb_test tb_make_test(string name, tb_env env);
   tb_test_sync_reload sync_reload;
   tb_test_sync_in_check sync_in_check;
   tb_test_flush_far flush_far;
+  tb_test_order_rule order_rule;
   tb_test_sync_gap sync_gap;
   tb_test_shadow_write shadow_write;
   tb_test_regs regs;
@@ -700,6 +701,10 @@ function automatic tb_test tb_make_test(string name, tb_env env);
     "flush_far": begin
       flush_far = new(env);
       return flush_far;
+    end
+    "order_rule": begin
+      order_rule = new(env);
+      return order_rule;
     end
     "sync_gap": begin
       sync_gap = new(env);

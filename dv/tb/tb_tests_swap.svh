@@ -298,29 +298,34 @@ class tb_test_sync_jump extends tb_test;
     wait_fires(fires + 1, "the entry fires when the count comes round");
     stop_traffic();
 
-    // FLUSH at the edge that ends a sync check: the entry that both remove
-    // sets SWAP_LATE
+    // FLUSH that removes at t+3, where the check ends: the entry that both
+    // remove sets SWAP_LATE. One that removes at t+2 leaves nothing to drop.
     write_latency_measure(latency);
-    start = count();
-    push_expect(1'b1, start + 300, TB_OKAY, "entry that a jump and a flush both remove");
-    write_reg(TMO_REG_STATUS, 32'h1 << TMO_ST_SWAP_LATE);
-    set_sync_load(start + 100000);
-    env.host.zero_wait_pct = 100;
-    start_traffic();
-    env.stream.sync_beat_next = 1'b1;
-    if (TMO_SYNC_CLK + 1 - latency > 0) tick(TMO_SYNC_CLK + 1 - latency);
-    op = post_write(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
-    wait_op(op);
-    if (op.accept_cycle != env.trk.last_move_cycle + TMO_SYNC_CLK)
-      env.sb.intent($sformatf(
-                    "the flush at edge %0d missed the end of the check at %0d",
-                    op.accept_cycle,
-                    env.trk.last_move_cycle + TMO_SYNC_CLK
-                    ));
-    stop_traffic();
-    env.host.zero_wait_pct = 50;
-    expect_entries(0, "jump and flush at one edge");
-    expect_status(TMO_ST_SWAP_LATE, 1'b1, "SWAP_LATE for an entry removed by a jump and a flush");
+    for (int remove_at = TMO_SYNC_CLK; remove_at >= TMO_SYNC_CLK - 1; remove_at--) begin
+      start = count();
+      push_expect(1'b1, start + 300, TB_OKAY, "entry that a jump and a flush both aim at");
+      write_reg(TMO_REG_STATUS, 32'h1 << TMO_ST_SWAP_LATE);
+      set_sync_load(start + 100000);
+      env.host.zero_wait_pct = 100;
+      start_traffic();
+      env.stream.sync_beat_next = 1'b1;
+      if (remove_at - latency > 0) tick(remove_at - latency);
+      op = post_write(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
+      wait_op(op);
+      if (op.accept_cycle + 1 != env.trk.last_move_cycle + 64'(remove_at))
+        env.sb.intent($sformatf(
+                      "the flush accepted at edge %0d removes at %0d, meant the sync edge %0d + %0d",
+                      op.accept_cycle,
+                      op.accept_cycle + 1,
+                      env.trk.last_move_cycle,
+                      remove_at
+                      ));
+      stop_traffic();
+      env.host.zero_wait_pct = 50;
+      expect_entries(0, $sformatf("jump and a flush removing at t+%0d", remove_at));
+      expect_status(TMO_ST_SWAP_LATE, remove_at == TMO_SYNC_CLK, $sformatf(
+                    "SWAP_LATE with a flush removing at t+%0d", remove_at));
+    end
 
     // two moving syncs two beats apart, the second restarts the check
     env.stream.gap_pct = 0;
@@ -472,7 +477,6 @@ class tb_test_flush_far extends tb_test;
   endfunction
 
   virtual task body();
-    tb_axil_op op;
     longint unsigned start;
     longint unsigned fires;
     int latency;
@@ -503,30 +507,112 @@ class tb_test_flush_far extends tb_test;
     start_traffic();
     wait_fires(fires + 2, "swaps after the flush");
 
-    // FLUSH in the clock where the head fires: the firing entry takes effect
+    // FLUSH accepted one edge before the head fires, then at the edge where it
+    // fires. The flush acts one edge after its accept edge, and an entry that
+    // fires there takes effect.
     write_latency_measure(latency);
+    for (int ahead = 1; ahead >= 0; ahead--) flush_near_fire(ahead, latency);
+    tick(40);
+  endtask
+
+  // Two entries in consecutive beats, the first due ahead edges after the
+  // accept edge of the FLUSH
+  task flush_near_fire(int ahead, int latency);
+    tb_axil_op op;
+    longint unsigned start;
+    longint unsigned fires;
+    longint unsigned first_fire;
     stop_traffic();
     start = count();
-    push_expect(1'b1, start + 100, TB_OKAY, "entry that fires with the flush");
-    push_expect(1'b0, start + 102, TB_OKAY, "entry that the flush removes");
+    push_expect(1'b1, start + 100, TB_OKAY, "entry due near the flush");
+    push_expect(1'b0, start + 102, TB_OKAY, "entry due on the next beat");
     env.host.zero_wait_pct = 100;
     fires = env.trk.fires;
     start_traffic();
-    while (tb_dist(count(), start + 100 - 64'(2 * (latency - 1))) < 0) tick();
+    while (tb_dist(count(), start + 100 - 64'(2 * (latency + ahead - 1))) < 0) tick();
     op = post_write(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
-    wait_op(op);
+    first_fire = 0;
+    while (!op.done) begin
+      tick();
+      if (first_fire == 0 && env.trk.fires > fires) first_fire = env.trk.last_fire_cycle;
+    end
     env.host.zero_wait_pct = 50;
-    if (op.accept_cycle != env.trk.last_fire_cycle)
+    if (op.accept_cycle + 64'(ahead) != first_fire)
       env.sb.intent($sformatf(
-                    "the flush at edge %0d did not meet the firing edge %0d",
+                    "the flush at edge %0d missed the firing edge %0d by %0d",
                     op.accept_cycle,
-                    env.trk.last_fire_cycle
+                    first_fire,
+                    ahead
                     ));
     tick(10);
     stop_traffic();
-    expect_entries(0, "the flush took the entry behind the firing one");
-    if (env.trk.fires != fires + 1) env.sb.intent("the firing entry did not take effect");
-    tick(40);
+    expect_entries(0, $sformatf("the flush %0d edges before the head fires", ahead));
+    if (env.trk.fires != fires + 64'(2 - ahead))
+      env.sb.intent($sformatf(
+                    "%0d of the entries fired with a flush %0d edges before the head, expected %0d",
+                    env.trk.fires - fires,
+                    ahead,
+                    2 - ahead
+                    ));
+  endtask
+
+endclass
+
+// ORDER against the tail that a sync rule leaves while a push is in check
+class tb_test_order_rule extends tb_test;
+
+  function new(tb_env env);
+    super.new(env, "order_rule");
+  endfunction
+
+  // A sits 2^63 - 10 past the load value L and B 121 after it, so B is behind
+  // L and the rule at t+3 drops it. A push at L + 100 passes against B, the
+  // tail at the start of its check, and fails against A, the tail that the
+  // rule leaves. Accepted at t, its verdict falls on the rule's edge and sees
+  // that tail too.
+  virtual task body();
+    tb_axil_op op;
+    longint unsigned start;
+    longint unsigned load;
+    longint unsigned far_entry;
+    int latency;
+    stop_traffic();
+    env.stream.gap_pct = 0;
+    env.stream.burst_gap_permille = 0;
+    write_latency_measure(latency);
+
+    for (int delay = 0; delay <= TMO_SYNC_CLK; delay++) begin
+      start = count();
+      load = start - 1000;
+      far_entry = load + 64'h7FFF_FFFF_FFFF_FFF6;
+      push_expect(1'b1, far_entry, TB_OKAY, "entry half the counter ahead");
+      push_expect(1'b1, far_entry + 121, TB_OKAY, "entry that the sync rule drops");
+      write64(TMO_REG_SWAP_IDX_LO, load + 100);
+      set_sync_load(load);
+      env.host.zero_wait_pct = 100;
+      start_traffic();
+      env.stream.sync_beat_next = 1'b1;
+      if (delay + 1 - latency > 0) tick(delay + 1 - latency);
+      op = post_write(TMO_REG_SWAP_PUSH, 32'h0);
+      wait_op(op);
+      env.host.zero_wait_pct = 50;
+      if (op.accept_cycle != env.trk.last_move_cycle + 64'(delay))
+        env.sb.intent($sformatf(
+                      "push accepted at edge %0d, meant the sync edge %0d + %0d",
+                      op.accept_cycle,
+                      env.trk.last_move_cycle,
+                      delay
+                      ));
+      stop_traffic();
+      expect_resp(op, TB_SLVERR, $sformatf("push %0d edges after the sync", delay));
+      expect_reason(TMO_REJ_ORDER, $sformatf(
+                    "ORDER against the tail the rule left, delay %0d", delay));
+      expect_entries(1, "the far entry alone");
+      expect_status(TMO_ST_SWAP_LATE, 1'b1, "SWAP_LATE for the entry behind the load value");
+      write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
+      expect_entries(0, "flush of the far entry");
+    end
+    tick(20);
   endtask
 
 endclass
@@ -583,16 +669,21 @@ class tb_test_sync_gap extends tb_test;
     expect_reg(TMO_REG_COUNT_LO, 32'hFFFF_FFFF, count(),
                "COUNT_LO after a held pulse and a beat pulse");
 
-    // a level held high over gaps and beats is one sync
-    set_sync_load(64'd60000);
-    moves = env.trk.moves;
+    // a level held high over gaps and beats is one sync, also when its last
+    // clocks have no beat; several rounds, since the gaps fall at random
     env.stream.gap_pct = 50;
-    env.stream.sync_hold = 12;
-    start_traffic();
-    tick(30);
-    stop_traffic();
-    if (env.trk.moves != moves + 1) env.sb.intent("a level held high was not taken as one sync");
-    expect_reg(TMO_REG_COUNT_LO, 32'hFFFF_FFFF, count(), "COUNT_LO after a level held high");
+    for (int round = 0; round < 8; round++) begin
+      set_sync_load(64'd60000 + 64'(1000 * round));
+      moves = env.trk.moves;
+      env.stream.sync_hold = rng.range(3, 14);
+      start_traffic();
+      tick(30);
+      stop_traffic();
+      if (env.trk.moves != moves + 1)
+        env.sb.intent($sformatf("a level held high was not taken as one sync, round %0d", round));
+      expect_reg(TMO_REG_COUNT_LO, 32'hFFFF_FFFF, count(), $sformatf(
+                 "COUNT_LO after a level held high, round %0d", round));
+    end
 
     // a reloading pulse in a gap clock changes nothing
     set_sync_load(count());

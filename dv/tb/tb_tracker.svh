@@ -27,6 +27,7 @@ class tb_tracker;
   bit              [63:0] check_load;
   bit                     push_in_check;
   longint unsigned        push_cycle;
+  bit                     flush_pending;
   longint unsigned        last_move_cycle;
   longint unsigned        now;
 
@@ -77,6 +78,7 @@ class tb_tracker;
     queue_bank.delete();
     check_pending = 1'b0;
     push_in_check = 1'b0;
+    flush_pending = 1'b0;
     gap_run = 0;
     clear_events();
   endfunction
@@ -134,6 +136,7 @@ class tb_tracker;
         held_pulses++;
       end
       gap_run++;
+      apply_flush();
       return;
     end
 
@@ -181,6 +184,17 @@ class tb_tracker;
     sync_held = 1'b0;
     held_pulses = 0;
     beats++;
+    apply_flush();
+  endfunction
+
+  // A FLUSH takes the host entries one edge after its accept edge, after any
+  // firing at that edge
+  function void apply_flush();
+    if (!flush_pending) return;
+    flush_pending = 1'b0;
+    ev_flush_entries = queue_idx.size() > 0;
+    queue_idx.delete();
+    queue_bank.delete();
   endfunction
 
   // HOST WRITE ACCEPTED AT THE EDGE
@@ -198,11 +212,7 @@ class tb_tracker;
         push_cycle = now;
       end
       TMO_REG_SWAP_CTRL: begin
-        if (data[TMO_SWP_CTRL_FLUSH]) begin
-          ev_flush_entries = queue_idx.size() > 0;
-          queue_idx.delete();
-          queue_bank.delete();
-        end
+        if (data[TMO_SWP_CTRL_FLUSH]) flush_pending = 1'b1;
       end
       default: ;
     endcase
