@@ -394,14 +394,17 @@ only fill the histories and are dropped. Over U the pre-pass accumulates:
 
 * ``Px_U = sum |x|^2`` (U43)
 * ``Pe = sum |e0|^2`` in Q4 (U51)
-* the 13 moments ``m_s = sum Re(b_j conj(b_k))`` for s = 0 to 12, with the
-  representative pair ``j = floor(s/2)``, ``k = s - j`` and the tap-0 basis
-  of order j and k (S50 each).
+* the 28 order-pair sums ``m_jk = sum Re(b_j conj(b_k))`` for
+  0 <= j <= k <= 6, of the tap-0 basis of orders j and k (S50 each), two
+  real products per pair and sample.
 
-The order-k basis is close to ``x r^k 2^E_k`` with ``E_0 = 2`` and ``E_k =
-s_k - h_k``, so ``Re(b_j conj(b_k))`` depends on j + k only, up to the known
-power of two. That is why 13 moments give the whole 7 x 7 matrix, and
-``m_{2k}`` is the power of order k.
+The pre-pass takes two clocks per sample on the MAC array. The matrix is
+accumulated in full, not rebuilt from 13 moments of the envelope, because the
+basis is quantized. Orders 5 and 6 are formed from ``R4 = W4 >> 16``, which is
+only a few tens of LSB at RMS level, so a matrix rebuilt from moments differs
+from the true one by up to 0.3% in the order-5 entries and is not positive
+definite, while the smallest eigenvalue of the true matrix is near 3e-7 of
+the largest. ``m_kk`` is the power of order k.
 
 The block error is::
 
@@ -418,17 +421,17 @@ Matrix
 ~~~~~~
 
 For the aligned terms the orders are j, k = 0 to 6. For the cross terms we
-use orders 1 to 3 and the same moments, which treats ``x(n-2)`` and its
+use orders 1 to 3 and the same sums, which treats ``x(n-2)`` and its
 neighbours' envelopes as one sample. Their whitening is then only
 approximate (whitened powers from 0.6 to 2.8 times the target in the
 prototype), which the LMS tolerates.
 
 For each order k the scale is ``q_k = (t + 1) >> 1``, where t is the position
-of the leading one of ``m_{2k}``. The normalized matrix (S48, 40 fractional
-bits) is::
+of the leading one of ``m_kk``. The normalized matrix (S48, 40 fractional
+bits, symmetric, ``M'kj = M'jk``) is::
 
-    z    = 40 + E_j + E_k - E_a - E_b - q_j - q_k        a = floor((j+k)/2), b = j + k - a
-    M'jk = rnd_s(m_{j+k}, -z)
+    z    = 40 - q_j - q_k
+    M'jk = rnd_s(m_jk, -z)                                j <= k
 
 so its diagonal lies in [0.5, 2).
 
@@ -806,17 +809,17 @@ Coarse                     17 rounds x (31 + 2,048 + 8)          35,479
 Fine                       2,048 + 16, one division              2,114
 Refinement                 3 x (Horner 20 + 2,064 + one div.)    6,402
 Gain                       2,064 + two divisions                 2,164
-Pre-pass                   3,076 + 40, one division              3,166
+Pre-pass                   2 x 3,076 + 40, one division          6,242
 Whitening                  24 divisions, 200 wide products       2,000
 Main pass                  8 x 3,076 + 40                        24,648
 Write-back                 47 reads, mapping, 47 writes          400
 Push                       verdict                               5
-Total                                                            78,460
+Total                                                            81,536
 ========================== ===================================== ==========
 
-That is 160 us at 491.52 MHz, well under the 150,000 clocks that a block with
+That is 166 us at 491.52 MHz, well under the 150,000 clocks that a block with
 one main pass may take. Each further main pass adds 24,648 clocks, so three
-passes still fit (127,756) and four do not (152,404). Waiting for the start
+passes still fit (130,832) and four do not (155,480). Waiting for the start
 index is not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
 
 Registers

@@ -65,7 +65,7 @@ localparam integer TMO_ADP_DIV_QUO_W     = 48;
 localparam integer TMO_ADP_DIV_CLK       = 50;    // start to result
 
 // PRE-PASS
-localparam integer TMO_ADP_MOMENTS       = 13;
+localparam integer TMO_ADP_MOMENTS       = 28;    // order pairs j <= k of the 7 x 7 matrix
 localparam integer TMO_ADP_MOM_W         = 50;
 localparam integer TMO_ADP_PE_W          = 51;
 localparam integer TMO_ADP_ERR_FRAC      = 24;    // BLK_ERR is U8.24
