@@ -28,6 +28,7 @@ void BlockModel::init(bool cross_en, bool adp_en) {
   cross_en_ = cross_en;
   adp_en_ = adp_en;
   datapath_.set_cross(cross_en);
+  adp_.init(cross_en);
   reset();
 }
 
@@ -55,18 +56,24 @@ void BlockModel::reset() {
   presented_ = BeatTrace{};
   push_verdict_ = false;
   push_resp_ = kRespOkay;
+  adp_busy_before_ = false;
+  const bool follow = adp_.follow();
+  adp_.reset();
+  adp_.set_follow(follow);
 }
 
 // EDGE
 void BlockModel::edge(bool tx_valid, uint64_t tx_data, bool sync, bool tx_on, bool obs_valid, uint64_t obs_data) {
-  (void)obs_valid;
-  (void)obs_data;
   ++edge_no_;
   events_edge_ = 0;
   wrote_now_ = false;
   push_verdict_ = false;
   lock_before_ = ingress_.locks();
   regs_before_ = regs_;
+  if (adp_on()) {
+    adp_busy_before_ = adp_.busy();
+    ingress_.set_engine_busy(adp_busy_before_);
+  }
 
   // settings of a beat at this edge
   const uint64_t sync_load = sync_load_prev_;
@@ -132,10 +139,61 @@ void BlockModel::edge(bool tx_valid, uint64_t tx_data, bool sync, bool tx_on, bo
     raise(kStSatBfg + c);
   }
 
+  if (adp_on()) adp_edge(obs_valid, obs_data, tx_data);
+
   // output register
   pipe_.push_back(accepted_);
   presented_ = pipe_.front();
   pipe_.pop_front();
+}
+
+// ADAPTATION SIDE
+void BlockModel::adp_edge(bool obs_valid, uint64_t obs_data, uint64_t tx_data) {
+  AdpEdge in;
+  in.edge = edge_no_;
+  if (accepted_.valid) {
+    const IngressBeat &ib = accepted_.in;
+    in.beat.valid = true;
+    in.beat.i0 = ib.i0;
+    in.beat.data = tx_data;
+    in.beat.bank = ib.bank;
+    in.beat.byp = {accepted_.settings.bypass, accepted_.settings.bypass};
+    in.beat.txon = ib.txon;
+    in.beat.txen = accepted_.settings.tx_en;
+    in.beat.gap = ib.gap;
+    in.beat.sync = ib.sync_moved;
+    in.beat.shift = accepted_.settings.shift;
+  }
+  in.obs_valid = obs_valid;
+  in.obs_data = obs_data;
+  const uint32_t swap_before = swap_status();
+  std::vector<CoefWrite> writes;
+  adp_.edge(in, ingress_, banks_, &writes);
+  apply_engine_writes(writes);
+  if (swap_status() != swap_before) swap_edge_ = edge_no_;
+}
+
+void BlockModel::apply_engine_writes(const std::vector<CoefWrite> &writes) {
+  for (const CoefWrite &w : writes) {
+    banks_[w.bank][w.term].c = w.re;
+    banks_[w.bank][w.term].d = w.im;
+    coef_write_edge_[w.bank][2 * w.term] = edge_no_;
+    coef_write_edge_[w.bank][2 * w.term + 1] = edge_no_;
+  }
+  const uint32_t ev = adp_.events();
+  for (int b = 0; b < 5; ++b) {
+    if (ev & (1u << b)) raise(kStAdpDone + b);
+  }
+}
+
+int BlockModel::adp_step(int which) {
+  if (!adp_on()) return -1;
+  const uint32_t swap_before = swap_status();
+  std::vector<CoefWrite> writes;
+  const int r = adp_.step(which, ingress_, banks_, &writes);
+  apply_engine_writes(writes);
+  if (swap_status() != swap_before) swap_edge_ = edge_no_;
+  return r;
 }
 
 bool BlockModel::out(uint64_t *data) const {
@@ -188,6 +246,7 @@ uint32_t BlockModel::read_value(uint32_t addr, const Regs &r, int *exact) {
     if (term >= terms()) return 0;
     const uint64_t wrote = coef_write_edge_[bank][2 * term + im];
     if (wrote != 0 && edge_no_ == wrote + 1) *exact = 0;  // the bank takes up to two clocks
+    if (adp_on() && adp_.busy() && !adp_.follow()) *exact = 0;  // engine writes on nominal clocks
     const int32_t v = im ? banks_[bank][term].d : banks_[bank][term].c;
     return uint32_t(v);
   }
@@ -195,11 +254,13 @@ uint32_t BlockModel::read_value(uint32_t addr, const Regs &r, int *exact) {
     case kRegId:
       return kIdValue;
     case kRegFeatures:
-      return uint32_t(cross_en_) | (uint32_t(terms()) << 8) | (uint32_t(kLatency) << 16);
+      return uint32_t(cross_en_) | (uint32_t(adp_on()) << 1) | (uint32_t(terms()) << 8) |
+             (uint32_t(kLatency) << 16);
     case kRegCtrl:
       return r.ctrl;
     case kRegStatus:
       if (recent(status_edge_)) *exact = 0;
+      if (adp_on() && !adp_.status_exact()) *exact = 0;
       return status_;
     case kRegIrqEn:
       return r.irq_en;
@@ -230,6 +291,7 @@ uint32_t BlockModel::read_value(uint32_t addr, const Regs &r, int *exact) {
       if (recent(swap_edge_)) *exact = 0;
       return swap_status();
     default:
+      if (adp_on() && addr >= kRegAdpBase && addr < kRegAdpEnd) return adp_.window_read(addr - kRegAdpBase, exact);
       return 0;
   }
 }
@@ -248,7 +310,7 @@ int BlockModel::write(uint32_t addr, uint32_t data, uint32_t wstrb) {
     const int term = int((off % kCoefBankStride) / 8);
     const int im = int((off >> 2) & 1);
     if (term >= terms()) return kRespOkay;
-    if (lock_before_[bank]) {
+    if (lock_before_[bank] || adp_busy_before_) {
       raise(kStCoefRefused);
       return kRespSlverr;
     }
@@ -277,6 +339,7 @@ int BlockModel::write(uint32_t addr, uint32_t data, uint32_t wstrb) {
       break;
     case kRegOutGain:
       regs_.out_gain = merge(regs_.out_gain, data, wstrb, 0xFFFFu);
+      if (adp_on()) adp_.gain_written();
       break;
     case kRegShift:
       regs_.shift = merge(regs_.shift, data, wstrb, 0xFFFFFFu);
@@ -314,6 +377,10 @@ int BlockModel::write(uint32_t addr, uint32_t data, uint32_t wstrb) {
       }
       break;
     default:
+      if (adp_on() && addr >= kRegAdpBase && addr < kRegAdpEnd) {
+        const int resp = adp_.window_write(addr - kRegAdpBase, data, ingress_);
+        if (resp != kRespOkay) return resp;
+      }
       break;
   }
   return kRespOkay;

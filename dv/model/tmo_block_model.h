@@ -4,7 +4,9 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <vector>
 
+#include "tmo_adp_model.h"
 #include "tmo_datapath.h"
 #include "tmo_swapq.h"
 
@@ -80,6 +82,14 @@ class BlockModel {
   void init(bool cross_en, bool adp_en);
   void reset();
 
+  // ADAPTATION SIDE, modelled once the build has it (ADP_EN and set_adp_built)
+  void set_adp_built(bool built) { adp_built_ = built; }
+  void set_adp_follow(bool follow) { adp_.set_follow(follow); }
+  int adp_step(int which);
+  bool adp_on() const { return adp_en_ && adp_built_; }
+  const AdpModel &adp() const { return adp_; }
+  AdpModel &adp() { return adp_; }
+
   // PER EDGE, in this order
   void edge(bool tx_valid, uint64_t tx_data, bool sync, bool tx_on, bool obs_valid, uint64_t obs_data);
   int write(uint32_t addr, uint32_t data, uint32_t wstrb);
@@ -133,8 +143,14 @@ class BlockModel {
   // clocks after the model's edge, so reads that close to it are not compared.
   bool recent(uint64_t edge) const { return edge != 0 && edge_no_ - edge < kEventSlack; }
 
+  void adp_edge(bool obs_valid, uint64_t obs_data, uint64_t tx_data);
+  void apply_engine_writes(const std::vector<CoefWrite> &writes);
+
   bool cross_en_ = true;
   bool adp_en_ = true;
+  bool adp_built_ = false;
+  bool adp_busy_before_ = false;  // adp_busy in the clock before the current edge
+  AdpModel adp_;
   uint64_t edge_no_ = 0;
   Regs regs_;
   Regs regs_before_;  // values before the writes of the current edge

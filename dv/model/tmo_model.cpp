@@ -17,6 +17,12 @@ void tmo_model_init(int cross_en, int adp_en) { model().init(cross_en != 0, adp_
 
 void tmo_model_reset(void) { model().reset(); }
 
+void tmo_model_adp_built(int built) { model().set_adp_built(built != 0); }
+
+void tmo_model_adp_follow(int follow) { model().set_adp_follow(follow != 0); }
+
+int tmo_model_adp_step(int step) { return model().adp_step(step); }
+
 void tmo_model_edge(int tx_valid, uint64_t tx_data, int sync, int tx_on, int obs_valid, uint64_t obs_data) {
   model().edge(tx_valid != 0, tx_data, sync != 0, tx_on != 0, obs_valid != 0, obs_data);
 }

@@ -12,6 +12,21 @@ extern "C" {
 void tmo_model_init(int cross_en, int adp_en);
 void tmo_model_reset(void);
 
+/* Adaptation side. With adp_en set, it is modelled only once this is called
+   with 1, for a design whose top level has the adaptation units attached. */
+void tmo_model_adp_built(int built);
+
+/* The specification leaves open the clocks of some engine steps. With follow 0
+   the model takes them on its own nominal clock counts; with follow 1 it holds
+   each one until tmo_model_adp_step names it. */
+void tmo_model_adp_follow(int follow);
+
+/* The design took an open step in the clock that the current edge ends:
+   0 the capture arm pulse, 1 the first coefficient write (eng_cf_we),
+   2 the rise of eng_push_req. Call it after tmo_model_edge. Returns 0, or -1
+   when the model does not expect that step. */
+int tmo_model_adp_step(int step);
+
 /* Per edge, in this order:
    1. tmo_model_edge with the stream inputs sampled at the edge;
    2. tmo_model_write / tmo_model_read for AXI4-Lite transfers accepted at the edge;

@@ -10,7 +10,8 @@ endif
 
 TB_FILELISTS := $(TB_RTL_F) $(TB_ROOT)/dv/tb/tb.f
 TB_MODEL     := $(addprefix $(TB_ROOT)/dv/model/, \
-  tmo_model.cpp tmo_block_model.cpp tmo_datapath.cpp tmo_swapq.cpp)
+  tmo_model.cpp tmo_block_model.cpp tmo_datapath.cpp tmo_swapq.cpp tmo_div_model.cpp \
+  tmo_cap_model.cpp tmo_aln_model.cpp tmo_lms_model.cpp tmo_adp_model.cpp)
 
 # The model is told what the block reports in FEATURES. The adaptation units
 # are not attached yet, so every build reports none.
