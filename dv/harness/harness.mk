@@ -13,7 +13,8 @@ PY_SRC        := $(TMO_ROOT)/dv/py
 CASE_SRC      := $(TMO_ROOT)/dv/tests/cases
 
 MODEL_SOURCES := $(addprefix $(MODEL_SRC)/,tmo_model.cpp tmo_block_model.cpp tmo_datapath.cpp \
-  tmo_swapq.cpp tmo_dmodel.cpp)
+  tmo_swapq.cpp tmo_dmodel.cpp tmo_div_model.cpp tmo_cap_model.cpp tmo_aln_model.cpp tmo_lms_model.cpp \
+  tmo_adp_model.cpp)
 MODEL_HEADERS := $(wildcard $(MODEL_SRC)/*.h)
 
 # The file list alone names the design, with paths relative to itself.
@@ -51,13 +52,15 @@ $(HARNESS_BUILD)/include/tmo_dpd_regs.h: $(RTL_DIR)/include/tmo_regs.vh
 	  sed -n "s/^localparam \[11:0\] *\(TMO_REG_[A-Z0-9_]*\) *= *12'h\([0-9A-Fa-f]*\);.*/#define \1 0x\2u/p" $<; \
 	  echo '#endif'; } > $@
 
-# MODEL SELF-TEST
-$(HARNESS_BUILD)/model/test_model: $(MODEL_SRC)/test_model.cpp $(MODEL_SOURCES) $(MODEL_HEADERS)
-	@mkdir -p $(dir $@)
-	$(CXX) $(CXX_FLAGS_HARNESS) -Wall -Wextra -I$(MODEL_SRC) -o $@ $(MODEL_SRC)/test_model.cpp $(MODEL_SOURCES)
+# MODEL SELF-TESTS
+MODEL_TESTS := $(addprefix $(HARNESS_BUILD)/model/,test_model test_adp_model)
 
-model-test: $(HARNESS_BUILD)/model/test_model
-	$<
+$(MODEL_TESTS): $(HARNESS_BUILD)/model/%: $(MODEL_SRC)/%.cpp $(MODEL_SOURCES) $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXX_FLAGS_HARNESS) -Wall -Wextra -I$(MODEL_SRC) -o $@ $(MODEL_SRC)/$*.cpp $(MODEL_SOURCES)
+
+model-test: $(MODEL_TESTS)
+	@for t in $(MODEL_TESTS); do $$t || exit 1; done
 
 # VERILATOR BUILDS, one for each CROSS_EN
 $(HARNESS_BUILD)/cross%/tmo_harness: $(HARNESS_SRC)/tmo_harness.cpp $(MODEL_SOURCES) $(MODEL_HEADERS) \
