@@ -114,18 +114,25 @@ module tmo_in (
     end
   end
 
-  // SYNC HOLD
-  reg sync_held;
+  // SYNC EVENT AND HOLD
+  // Sync is not sampled until the ready rises, so the level before the first
+  // edge that can take a beat counts as low and a level held through reset is
+  // one event at that edge.
+  reg  sync_prev;
+  reg  sync_held;
+  wire sync_event = sync & ~sync_prev & tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sync_prev <= 1'b0;
       sync_held <= 1'b0;
     end else begin
-      sync_held <= ~beat & (sync_held | sync);
+      sync_prev <= sync & tready;
+      sync_held <= ~beat & (sync_held | sync_event);
     end
   end
 
-  wire sync_apply = beat & (sync | sync_held);
+  wire sync_apply = beat & (sync_event | sync_held);
 
   // SAMPLE COUNTER
   // Sync arrives late in the clock, so it only picks between the running next

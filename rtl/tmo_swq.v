@@ -62,10 +62,12 @@ module tmo_swq (
   localparam [HALF_W-1:0] ORDER_LIMIT = TMO_MIN_GAP;
   localparam [HALF_W-1:0] BEHIND_LIMIT = TMO_MIN_LEAD + TMO_MIN_GAP;
 
-  // The count is L + 2 in the clock after a moving sync, so a revert entry
-  // goes to L + 64 as C + 62 and its lane-1 match value to C + 61.
+  // The count is L + 2 in the clock after a moving sync. A revert entry goes
+  // to L + 64 as C + 62, with its lane-1 match value C + 61, and a revert push
+  // in check to L + 66 as C + 64.
   localparam [HALF_W:0] REVERT_ADD = TMO_MIN_LEAD - 2;
   localparam [HALF_W:0] REVERT_PREV_ADD = TMO_MIN_LEAD - 3;
+  localparam [HALF_W:0] REPUSH_ADD = TMO_MIN_LEAD + TMO_MIN_GAP - 2;
 
   // d < limit from the high-half flags and the low-half compare
   function below;
@@ -87,10 +89,10 @@ module tmo_swq (
   reg  [ DEPTH*IDX_W-1:0] q_idx;
   reg  [ DEPTH*IDX_W-1:0] q_prev;  // idx - 1, the lane-0 index of a lane-1 fire
 
-  // The last compaction, so that partials formed a clock earlier find their
-  // entry again. Keeping them out of the queue keeps the adders off its muxes.
-  reg  [DEPTH*SLOT_W-1:0] slot_from;  // slot each entry held before the last edge
-  reg  [       DEPTH-1:0] slot_fresh;  // entry index unchanged at the last edge
+  // Slot each entry held before the last edge, so that per-slot partials
+  // formed a clock earlier find their entry again. Keeping the partials out
+  // of the queue keeps the adders off its muxes.
+  reg  [DEPTH*SLOT_W-1:0] slot_from;
 
   // PUSH CHECK
   reg                     chk_valid_c1;
@@ -102,11 +104,15 @@ module tmo_swq (
   reg  [       IDX_W-1:0] chk_count;
   reg  [       IDX_W-1:0] chk_tail;
   reg                     chk_had;
+  reg  [       IDX_W-1:0] chk_rule_tail;  // tail left by a sync rule at the capture edge
+  reg                     chk_rule_had;
   reg  [       IDX_W-1:0] chk_prev;
   reg  [        HI_W-1:0] chk_lead_hi;
   reg                     chk_lead_lo;
   reg  [        HI_W-1:0] chk_tail_hi;
   reg                     chk_tail_lo;
+  reg  [        HI_W-1:0] chk_rule_hi;
+  reg                     chk_rule_lo;
 
   // SYNC CHECK
   reg                     sync_c1;
@@ -138,198 +144,9 @@ module tmo_swq (
   wire sync_busy = swq_moved_s1 | sync_c1 | sync_c2;
   wire fire = swq_beat & ~swq_moved & ~sync_busy & q_valid[0] & (head_lane0 | head_lane1);
 
-  // CHECK CONTROL
-  wire chk_running = chk_valid_c1 | chk_valid_c2;
-  wire start_host = csr_push_req & ~chk_running;
-  // A flush cancels an engine push, but a revert push runs on.
-  wire start_eng = eng_push_req & ~csr_push_req & ~chk_running & ~(eng_flush & ~eng_push_revert);
-  wire chk_start = start_host | start_eng;
-  wire chk_cancel = eng_flush & chk_running & (chk_src == TMO_SRC_ENGINE);
-  wire chk_restart = swq_moved_s1 & chk_running & ~chk_cancel;
-  wire start_bank = start_host ? csr_push_bank : eng_push_bank;
-
-  // TAIL AT THE START OF A CHECK
-  reg [IDX_W-1:0] tail_idx;
-  integer tail_slot;
-
-  always @* begin
-    tail_idx = q_idx[IDX_W-1:0];
-    for (tail_slot = 1; tail_slot < DEPTH; tail_slot = tail_slot + 1) begin
-      if (q_valid[tail_slot]) begin
-        tail_idx = q_idx[tail_slot*IDX_W+:IDX_W];
-      end
-    end
-  end
-
-  // CHECK CLOCK 0, CAPTURE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_valid_c1 <= 1'b0;
-      chk_host     <= 1'b0;
-      chk_bank     <= 1'b0;
-      chk_src      <= TMO_SRC_HOST;
-      chk_idx      <= {IDX_W{1'b0}};
-      chk_count    <= {IDX_W{1'b0}};
-      chk_tail     <= {IDX_W{1'b0}};
-      chk_had      <= 1'b0;
-    end else begin
-      chk_valid_c1 <= chk_start | chk_restart;
-      if (chk_start) begin
-        chk_host <= start_host;
-        chk_bank <= start_bank;
-        chk_src  <= start_host ? TMO_SRC_HOST : (eng_push_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE);
-        chk_idx  <= start_host ? csr_push_idx : eng_push_idx;
-      end
-      if (chk_start | chk_restart) begin
-        chk_count <= swq_count;
-        chk_tail  <= tail_idx;
-        chk_had   <= q_valid[0];
-      end
-    end
-  end
-
-  // CHECK CLOCK 1, HALF-WIDTH DIFFERENCES
-  wire [HALF_W-1:0] lead_lo;
-  wire              lead_borrow;
-  wire              lead_neg;
-  wire              lead_neg_dec;
-  wire              lead_zero;
-  wire              lead_zero_dec;
-
-  tmo_swq_dist u_lead_dist (
-      .dist_a       (chk_idx),
-      .dist_b       (chk_count),
-      .dist_lo      (lead_lo),
-      .dist_borrow  (lead_borrow),
-      .dist_neg     (lead_neg),
-      .dist_neg_dec (lead_neg_dec),
-      .dist_zero    (lead_zero),
-      .dist_zero_dec(lead_zero_dec)
-  );
-
-  wire [HALF_W-1:0] tail_lo;
-  wire              tail_borrow;
-  wire              tail_neg;
-  wire              tail_neg_dec;
-  wire              tail_zero;
-  wire              tail_zero_dec;
-
-  tmo_swq_dist u_tail_dist (
-      .dist_a       (chk_idx),
-      .dist_b       (chk_tail),
-      .dist_lo      (tail_lo),
-      .dist_borrow  (tail_borrow),
-      .dist_neg     (tail_neg),
-      .dist_neg_dec (tail_neg_dec),
-      .dist_zero    (tail_zero),
-      .dist_zero_dec(tail_zero_dec)
-  );
-
-  wire [  HALF_W:0] prev_lo = {1'b0, chk_idx[HALF_W-1:0]} - {{HALF_W{1'b0}}, 1'b1};
-  wire [HALF_W-1:0] prev_hi_dec = chk_idx[IDX_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, 1'b1};
-  wire [HALF_W-1:0] prev_hi = prev_lo[HALF_W] ? prev_hi_dec : chk_idx[IDX_W-1:HALF_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_valid_c2 <= 1'b0;
-      chk_prev     <= {IDX_W{1'b0}};
-      chk_lead_hi  <= {HI_W{1'b0}};
-      chk_lead_lo  <= 1'b0;
-      chk_tail_hi  <= {HI_W{1'b0}};
-      chk_tail_lo  <= 1'b0;
-    end else begin
-      chk_valid_c2 <= chk_valid_c1 & ~chk_restart & ~chk_cancel;
-      if (chk_valid_c1) begin
-        chk_prev    <= {prev_hi, prev_lo[HALF_W-1:0]};
-        chk_lead_hi <= {lead_zero_dec, lead_zero, lead_neg_dec, lead_neg, lead_borrow};
-        chk_lead_lo <= lead_lo < LEAD_LIMIT;
-        chk_tail_hi <= {tail_zero_dec, tail_zero, tail_neg_dec, tail_neg, tail_borrow};
-        chk_tail_lo <= tail_lo < ORDER_LIMIT;
-      end
-    end
-  end
-
-  // Distance of the push to every entry. A sync rule during the check can drop
-  // the tail it started against, so the verdict also looks at what is left.
-  wire [DEPTH*HI_W-1:0] order_hi_new;
-  wire [     DEPTH-1:0] order_lo_new;
-  reg  [DEPTH*HI_W-1:0] order_hi;
-  reg  [     DEPTH-1:0] order_lo;
-
-  generate
-    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_order_dist
-      wire [HALF_W-1:0] lo;
-      wire              borrow;
-      wire              neg;
-      wire              neg_dec;
-      wire              zero;
-      wire              zero_dec;
-
-      tmo_swq_dist u_dist (
-          .dist_a       (chk_idx),
-          .dist_b       (q_idx[slot_g*IDX_W+:IDX_W]),
-          .dist_lo      (lo),
-          .dist_borrow  (borrow),
-          .dist_neg     (neg),
-          .dist_neg_dec (neg_dec),
-          .dist_zero    (zero),
-          .dist_zero_dec(zero_dec)
-      );
-
-      assign order_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
-      assign order_lo_new[slot_g] = lo < ORDER_LIMIT;
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_hi <= {(DEPTH * HI_W) {1'b0}};
-      order_lo <= {DEPTH{1'b0}};
-    end else if (chk_valid_c1) begin
-      order_hi <= order_hi_new;
-      order_lo <= order_lo_new;
-    end
-  end
-
-  // CHECK CLOCK 2, VERDICT
-  wire                 queue_full = &q_valid;
-  wire                 lead_short = below(chk_lead_hi, chk_lead_lo);
-  wire    [ DEPTH-1:0] keep_base;
-  wire    [ DEPTH-1:0] rule_move;
-  reg     [ DEPTH-1:0] order_close;
-  reg     [SLOT_W-1:0] order_src;
-  integer              order_slot;
-
-  always @* begin
-    for (order_slot = 0; order_slot < DEPTH; order_slot = order_slot + 1) begin
-      order_src = slot_from[order_slot*SLOT_W+:SLOT_W];
-      order_close[order_slot] = slot_fresh[order_slot] &
-          below(order_hi[order_src*HI_W+:HI_W], order_lo[order_src]);
-    end
-  end
-
-  wire tail_close = chk_had & below(chk_tail_hi, chk_tail_lo);
-  wire left_close = |(keep_base & ~rule_move & order_close);
-  wire push_close = tail_close | left_close;
-  wire verdict = chk_valid_c2 & ~chk_restart & ~chk_cancel;
-
-  reg [REJ_W-1:0] reject;
-
-  always @* begin
-    if (queue_full) begin
-      reject = TMO_REJ_FULL;
-    end else if (lead_short) begin
-      reject = TMO_REJ_LEAD;
-    end else if (push_close) begin
-      reject = TMO_REJ_ORDER;
-    end else begin
-      reject = TMO_REJ_NONE;
-    end
-  end
-
-  wire accept = verdict & (reject == TMO_REJ_NONE);
-
-  // SYNC CHECK TIMING
+  // SYNC RULE TIMING
+  // The check of a sync at edge t runs in the clocks after t, t+1 and t+2 and
+  // acts at t+3. A moving sync in the third clock restarts it, so no rule then.
   wire sync_rule = sync_c2 & ~swq_moved_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -342,10 +159,14 @@ module tmo_swq (
     end
   end
 
-  // REVERT TARGET
-  wire [  HALF_W:0] revert_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_ADD;
-  wire [  HALF_W:0] revert_prev_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_PREV_ADD;
+  // MOVED COUNT TARGETS
+  wire [HALF_W:0] revert_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_ADD;
+  wire [HALF_W:0] revert_prev_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_PREV_ADD;
+  wire [HALF_W:0] repush_lo = {1'b0, swq_count[HALF_W-1:0]} + REPUSH_ADD;
   wire [HALF_W-1:0] count_hi = swq_count[IDX_W-1:HALF_W];
+  wire [IDX_W-1:0] repush_idx = {
+    repush_lo[HALF_W] ? swq_count_hi_inc : count_hi, repush_lo[HALF_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,66 +251,285 @@ module tmo_swq (
   end
 
   // SYNC RULE
-  // The first revert entry moves to the head. Every host entry left is at
-  // least 66 past L, so the queue stays in order.
-  reg     [DEPTH-1:0] revert_first;
-  reg                 revert_seen;
-  integer             rule_slot;
+  // Only an empty queue takes a revert push, so a revert entry is always at
+  // the head and moves in place.
+  wire revert_held = is_revert[0];
+  wire [DEPTH-1:0] rule_drop = is_engine |
+      (is_host & (sync_near | ({DEPTH{revert_held}} & sync_close)));
+  wire [DEPTH-1:0] rule_keep = is_host & ~rule_drop;
+  wire rule_move = sync_rule & revert_held;
+
+  // The last host entry the rule keeps. A moved revert entry is left out: a
+  // push that passes LEAD is always at least two samples past L + 64.
+  reg [DEPTH-1:0] rule_tail_sel;
+  reg [IDX_W-1:0] rule_tail_idx;
+  reg rule_later;
+  integer tail_slot;
 
   always @* begin
-    revert_seen = 1'b0;
-    for (rule_slot = 0; rule_slot < DEPTH; rule_slot = rule_slot + 1) begin
-      revert_first[rule_slot] = is_revert[rule_slot] & ~revert_seen;
-      revert_seen = revert_seen | is_revert[rule_slot];
+    rule_later    = 1'b0;
+    rule_tail_idx = {IDX_W{1'b0}};
+    for (tail_slot = DEPTH - 1; tail_slot >= 0; tail_slot = tail_slot - 1) begin
+      rule_tail_sel[tail_slot] = sync_rule & rule_keep[tail_slot] & ~rule_later;
+      rule_later = rule_later | rule_keep[tail_slot];
+    end
+    for (tail_slot = 0; tail_slot < DEPTH; tail_slot = tail_slot + 1) begin
+      if (rule_tail_sel[tail_slot]) begin
+        rule_tail_idx = q_idx[tail_slot*IDX_W+:IDX_W];
+      end
     end
   end
 
-  // A push that joins at the end of a sync check is ruled on with the queue.
-  // Its lead was measured from the new count, so a host push always stays.
-  wire join_rule = sync_rule & accept;
-  wire join_drop = join_rule & ((chk_src == TMO_SRC_ENGINE) |
-      ((chk_src == TMO_SRC_REVERT) & revert_seen));
-  wire join_move = join_rule & (chk_src == TMO_SRC_REVERT) & ~revert_seen;
+  // CHECK CONTROL
+  // A moving sync inside a check restarts a host or revert push and cancels
+  // an engine push, which the engine withdraws. A flush cancels an engine
+  // push, but a revert push runs on.
+  wire chk_running = chk_valid_c1 | chk_valid_c2;
+  wire chk_engine = chk_src == TMO_SRC_ENGINE;
+  wire chk_revert = chk_src == TMO_SRC_REVERT;
+  wire start_host = csr_push_req & ~chk_running;
+  wire start_eng = eng_push_req & ~csr_push_req & ~chk_running & ~(eng_flush & ~eng_push_revert);
+  wire chk_start = start_host | start_eng;
+  wire chk_withdrawn = chk_running & chk_engine & swq_moved_s1;
+  wire chk_cancel = chk_withdrawn | (chk_running & chk_engine & eng_flush);
+  wire chk_restart = chk_running & ~chk_engine & swq_moved_s1;
+  wire start_bank = start_host ? csr_push_bank : eng_push_bank;
 
-  wire [DEPTH-1:0] rule_drop_base = is_engine | (is_revert & ~revert_first) |
-      (is_host & (sync_near | ({DEPTH{revert_seen}} & sync_close)));
-  wire [DEPTH-1:0] rule_drop = rule_drop_base | ({DEPTH{join_move}} & is_host & sync_close);
-  assign rule_move = sync_rule ? revert_first : {DEPTH{1'b0}};
+  // TAIL AT THE START OF A CHECK
+  reg [IDX_W-1:0] tail_idx;
+  integer last_slot;
 
-  // REMOVAL
-  wire [DEPTH-1:0] fire_drop = {{(DEPTH - 1) {1'b0}}, fire};
-  wire [DEPTH-1:0] flush_drop = ({DEPTH{csr_flush_host}} & is_host) |
-      ({DEPTH{eng_flush}} & is_engine);
-  // The verdict sees the queue after the sync rule, as ruled without the push.
-  // A fire or flush at the verdict edge is left out: a head that fires is far
-  // below any push that passes LEAD, and a flushed entry only makes ORDER safer.
-  assign keep_base = q_valid & ~({DEPTH{sync_rule}} & rule_drop_base);
-  wire [DEPTH-1:0] keep = q_valid & ~fire_drop & ~flush_drop & ~({DEPTH{sync_rule}} & rule_drop);
+  always @* begin
+    tail_idx = q_idx[IDX_W-1:0];
+    for (last_slot = 1; last_slot < DEPTH; last_slot = last_slot + 1) begin
+      if (q_valid[last_slot]) begin
+        tail_idx = q_idx[last_slot*IDX_W+:IDX_W];
+      end
+    end
+  end
 
-  // SLOTS AFTER THIS EDGE, BEFORE COMPACTION
-  wire [DEPTH*IDX_W-1:0] upd_idx;
-  wire [DEPTH*IDX_W-1:0] upd_prev;
+  // CHECK CLOCK 0, CAPTURE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_c1  <= 1'b0;
+      chk_host      <= 1'b0;
+      chk_bank      <= 1'b0;
+      chk_src       <= TMO_SRC_HOST;
+      chk_idx       <= {IDX_W{1'b0}};
+      chk_count     <= {IDX_W{1'b0}};
+      chk_tail      <= {IDX_W{1'b0}};
+      chk_had       <= 1'b0;
+      chk_rule_tail <= {IDX_W{1'b0}};
+      chk_rule_had  <= 1'b0;
+    end else begin
+      chk_valid_c1 <= chk_start | chk_restart;
+      if (chk_start) begin
+        chk_host <= start_host;
+        chk_bank <= start_bank;
+        chk_src  <= start_host ? TMO_SRC_HOST : (eng_push_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE);
+        chk_idx  <= start_host ? csr_push_idx : eng_push_idx;
+      end else if (chk_restart & chk_revert) begin
+        chk_idx <= repush_idx;
+      end
+      if (chk_start | chk_restart) begin
+        chk_count     <= swq_count;
+        chk_tail      <= tail_idx;
+        chk_had       <= q_valid[0];
+        chk_rule_tail <= rule_tail_idx;
+        chk_rule_had  <= |rule_tail_sel;
+      end
+    end
+  end
+
+  // CHECK CLOCK 1, HALF-WIDTH DIFFERENCES
+  wire [HALF_W-1:0] lead_lo;
+  wire              lead_borrow;
+  wire              lead_neg;
+  wire              lead_neg_dec;
+  wire              lead_zero;
+  wire              lead_zero_dec;
+
+  tmo_swq_dist u_lead_dist (
+      .dist_a       (chk_idx),
+      .dist_b       (chk_count),
+      .dist_lo      (lead_lo),
+      .dist_borrow  (lead_borrow),
+      .dist_neg     (lead_neg),
+      .dist_neg_dec (lead_neg_dec),
+      .dist_zero    (lead_zero),
+      .dist_zero_dec(lead_zero_dec)
+  );
+
+  wire [HALF_W-1:0] tail_lo;
+  wire              tail_borrow;
+  wire              tail_neg;
+  wire              tail_neg_dec;
+  wire              tail_zero;
+  wire              tail_zero_dec;
+
+  tmo_swq_dist u_tail_dist (
+      .dist_a       (chk_idx),
+      .dist_b       (chk_tail),
+      .dist_lo      (tail_lo),
+      .dist_borrow  (tail_borrow),
+      .dist_neg     (tail_neg),
+      .dist_neg_dec (tail_neg_dec),
+      .dist_zero    (tail_zero),
+      .dist_zero_dec(tail_zero_dec)
+  );
+
+  wire [HALF_W-1:0] rule_lo;
+  wire              rule_borrow;
+  wire              rule_neg;
+  wire              rule_neg_dec;
+  wire              rule_zero;
+  wire              rule_zero_dec;
+
+  tmo_swq_dist u_rule_dist (
+      .dist_a       (chk_idx),
+      .dist_b       (chk_rule_tail),
+      .dist_lo      (rule_lo),
+      .dist_borrow  (rule_borrow),
+      .dist_neg     (rule_neg),
+      .dist_neg_dec (rule_neg_dec),
+      .dist_zero    (rule_zero),
+      .dist_zero_dec(rule_zero_dec)
+  );
+
+  wire [  HALF_W:0] prev_lo = {1'b0, chk_idx[HALF_W-1:0]} - {{HALF_W{1'b0}}, 1'b1};
+  wire [HALF_W-1:0] prev_hi_dec = chk_idx[IDX_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, 1'b1};
+  wire [HALF_W-1:0] prev_hi = prev_lo[HALF_W] ? prev_hi_dec : chk_idx[IDX_W-1:HALF_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_c2 <= 1'b0;
+      chk_prev     <= {IDX_W{1'b0}};
+      chk_lead_hi  <= {HI_W{1'b0}};
+      chk_lead_lo  <= 1'b0;
+      chk_tail_hi  <= {HI_W{1'b0}};
+      chk_tail_lo  <= 1'b0;
+      chk_rule_hi  <= {HI_W{1'b0}};
+      chk_rule_lo  <= 1'b0;
+    end else begin
+      chk_valid_c2 <= chk_valid_c1 & ~chk_restart & ~chk_cancel;
+      if (chk_valid_c1) begin
+        chk_prev    <= {prev_hi, prev_lo[HALF_W-1:0]};
+        chk_lead_hi <= {lead_zero_dec, lead_zero, lead_neg_dec, lead_neg, lead_borrow};
+        chk_lead_lo <= lead_lo < LEAD_LIMIT;
+        chk_tail_hi <= {tail_zero_dec, tail_zero, tail_neg_dec, tail_neg, tail_borrow};
+        chk_tail_lo <= tail_lo < ORDER_LIMIT;
+        chk_rule_hi <= {rule_zero_dec, rule_zero, rule_neg_dec, rule_neg, rule_borrow};
+        chk_rule_lo <= rule_lo < ORDER_LIMIT;
+      end
+    end
+  end
+
+  // Distance of the push to every slot, for a sync rule that acts at the end
+  // of the second clock of the check and marks its tail here, or at the
+  // verdict edge and finds its tail through the slot map.
+  wire [DEPTH*HI_W-1:0] order_hi_new;
+  wire [     DEPTH-1:0] order_lo_new;
+  reg  [DEPTH*HI_W-1:0] order_hi;
+  reg  [     DEPTH-1:0] order_lo;
+  reg  [     DEPTH-1:0] order_sel;
 
   generate
-    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_upd
-      assign upd_idx[slot_g*IDX_W+:IDX_W] = rule_move[slot_g] ? revert_idx :
-          q_idx[slot_g*IDX_W+:IDX_W];
-      assign upd_prev[slot_g*IDX_W+:IDX_W] = rule_move[slot_g] ? revert_prev :
-          q_prev[slot_g*IDX_W+:IDX_W];
+    for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_order_dist
+      wire [HALF_W-1:0] lo;
+      wire              borrow;
+      wire              neg;
+      wire              neg_dec;
+      wire              zero;
+      wire              zero_dec;
+
+      tmo_swq_dist u_dist (
+          .dist_a       (chk_idx),
+          .dist_b       (q_idx[slot_g*IDX_W+:IDX_W]),
+          .dist_lo      (lo),
+          .dist_borrow  (borrow),
+          .dist_neg     (neg),
+          .dist_neg_dec (neg_dec),
+          .dist_zero    (zero),
+          .dist_zero_dec(zero_dec)
+      );
+
+      assign order_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
+      assign order_lo_new[slot_g] = lo < ORDER_LIMIT;
     end
   endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_hi  <= {(DEPTH * HI_W) {1'b0}};
+      order_lo  <= {DEPTH{1'b0}};
+      order_sel <= {DEPTH{1'b0}};
+    end else if (chk_valid_c1) begin
+      order_hi  <= order_hi_new;
+      order_lo  <= order_lo_new;
+      order_sel <= rule_tail_sel;
+    end
+  end
+
+  // CHECK CLOCK 2, VERDICT
+  reg     [ DEPTH-1:0] order_close;
+  reg     [ DEPTH-1:0] order_pick;
+  reg     [SLOT_W-1:0] order_src;
+  integer              order_slot;
+
+  always @* begin
+    order_pick = order_sel;
+    for (order_slot = 0; order_slot < DEPTH; order_slot = order_slot + 1) begin
+      order_close[order_slot] = below(order_hi[order_slot*HI_W+:HI_W], order_lo[order_slot]);
+      order_src = slot_from[order_slot*SLOT_W+:SLOT_W];
+      if (rule_tail_sel[order_slot]) begin
+        order_pick[order_src] = 1'b1;
+      end
+    end
+  end
+
+  wire queue_full = &q_valid;
+  wire lead_short = below(chk_lead_hi, chk_lead_lo);
+  wire tail_close = chk_had & below(chk_tail_hi, chk_tail_lo);
+  wire rule_close = (chk_rule_had & below(chk_rule_hi, chk_rule_lo)) | |(order_pick & order_close);
+  wire revert_behind = chk_had & chk_revert;
+  wire push_close = tail_close | rule_close | revert_behind;
+  wire verdict = chk_valid_c2 & ~chk_restart & ~chk_cancel;
+
+  reg [REJ_W-1:0] reject;
+
+  always @* begin
+    if (queue_full) begin
+      reject = TMO_REJ_FULL;
+    end else if (lead_short) begin
+      reject = TMO_REJ_LEAD;
+    end else if (push_close) begin
+      reject = TMO_REJ_ORDER;
+    end else begin
+      reject = TMO_REJ_NONE;
+    end
+  end
+
+  wire accept = verdict & (reject == TMO_REJ_NONE);
+
+  // REMOVAL
+  // The rule acts on the entries held before its edge, so an entry that a
+  // flush removes at that edge still counts as dropped.
+  wire [DEPTH-1:0] fire_drop = {{(DEPTH - 1) {1'b0}}, fire};
+  wire [DEPTH-1:0] flush_drop = ({DEPTH{csr_flush_host}} & is_host) |
+      ({DEPTH{eng_flush}} & is_engine);
+  wire [DEPTH-1:0] rule_gone = {DEPTH{sync_rule}} & rule_drop;
+  wire [DEPTH-1:0] keep = q_valid & ~fire_drop & ~flush_drop & ~rule_gone;
+
   // COMPACTION
-  reg     [       DEPTH-1:0] next_valid;
-  reg     [       DEPTH-1:0] next_bank;
-  reg     [ DEPTH*SRC_W-1:0] next_src;
-  reg     [ DEPTH*IDX_W-1:0] next_idx;
-  reg     [ DEPTH*IDX_W-1:0] next_prev;
-  reg     [DEPTH*SLOT_W-1:0] next_from;
-  reg     [       DEPTH-1:0] next_fresh;
-  reg     [      SLOT_W-1:0] dest;
-  reg     [       CNT_W-1:0] kept;
-  integer                    move_slot;
+  reg [DEPTH-1:0] next_valid;
+  reg [DEPTH-1:0] next_bank;
+  reg [DEPTH*SRC_W-1:0] next_src;
+  reg [DEPTH*IDX_W-1:0] next_idx;
+  reg [DEPTH*IDX_W-1:0] next_prev;
+  reg [DEPTH*SLOT_W-1:0] next_from;
+  reg [CNT_W-1:0] kept;
+  reg [SLOT_W-1:0] dest;
+  integer move_slot;
 
   always @* begin
     next_valid = {DEPTH{1'b0}};
@@ -498,58 +538,55 @@ module tmo_swq (
     next_idx   = {(DEPTH * IDX_W) {1'b0}};
     next_prev  = {(DEPTH * IDX_W) {1'b0}};
     next_from  = {(DEPTH * SLOT_W) {1'b0}};
-    next_fresh = {DEPTH{1'b0}};
-    kept       = {{(CNT_W - 1) {1'b0}}, |(rule_move & keep) | join_move};
-    dest       = {SLOT_W{1'b0}};
+    kept       = {CNT_W{1'b0}};
 
     for (move_slot = 0; move_slot < DEPTH; move_slot = move_slot + 1) begin
-      if (rule_move[move_slot]) begin
-        dest = {SLOT_W{1'b0}};
-      end else begin
-        dest = kept[SLOT_W-1:0];
-        kept = kept + {{(CNT_W - 1) {1'b0}}, keep[move_slot]};
-      end
+      dest = kept[SLOT_W-1:0];
       if (keep[move_slot]) begin
         next_valid[dest]               = 1'b1;
         next_bank[dest]                = q_bank[move_slot];
         next_src[dest*SRC_W+:SRC_W]    = q_src[move_slot*SRC_W+:SRC_W];
-        next_idx[dest*IDX_W+:IDX_W]    = upd_idx[move_slot*IDX_W+:IDX_W];
-        next_prev[dest*IDX_W+:IDX_W]   = upd_prev[move_slot*IDX_W+:IDX_W];
+        next_idx[dest*IDX_W+:IDX_W]    = q_idx[move_slot*IDX_W+:IDX_W];
+        next_prev[dest*IDX_W+:IDX_W]   = q_prev[move_slot*IDX_W+:IDX_W];
         next_from[dest*SLOT_W+:SLOT_W] = move_slot[SLOT_W-1:0];
-        next_fresh[dest]               = ~rule_move[move_slot];
       end
+      kept = kept + {{(CNT_W - 1) {1'b0}}, keep[move_slot]};
     end
 
-    // Accepted push joins behind what is left; a full queue never accepts.
-    if (accept & ~join_drop) begin
-      dest                         = join_move ? {SLOT_W{1'b0}} : kept[SLOT_W-1:0];
+    // A revert entry never fires while the rule acts, so it stays in slot 0.
+    if (rule_move) begin
+      next_idx[IDX_W-1:0]  = revert_idx;
+      next_prev[IDX_W-1:0] = revert_prev;
+    end
+
+    // An accepted push joins behind what is left; a full queue never accepts.
+    if (accept) begin
+      dest                         = kept[SLOT_W-1:0];
       next_valid[dest]             = 1'b1;
       next_bank[dest]              = chk_bank;
       next_src[dest*SRC_W+:SRC_W]  = chk_src;
-      next_idx[dest*IDX_W+:IDX_W]  = join_move ? revert_idx : chk_idx;
-      next_prev[dest*IDX_W+:IDX_W] = join_move ? revert_prev : chk_prev;
+      next_idx[dest*IDX_W+:IDX_W]  = chk_idx;
+      next_prev[dest*IDX_W+:IDX_W] = chk_prev;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid    <= {DEPTH{1'b0}};
-      q_bank     <= {DEPTH{1'b0}};
-      q_src      <= {(DEPTH * SRC_W) {1'b0}};
-      q_idx      <= {(DEPTH * IDX_W) {1'b0}};
-      q_prev     <= {(DEPTH * IDX_W) {1'b0}};
-      slot_from  <= {(DEPTH * SLOT_W) {1'b0}};
-      slot_fresh <= {DEPTH{1'b0}};
-      late       <= 1'b0;
+      q_valid   <= {DEPTH{1'b0}};
+      q_bank    <= {DEPTH{1'b0}};
+      q_src     <= {(DEPTH * SRC_W) {1'b0}};
+      q_idx     <= {(DEPTH * IDX_W) {1'b0}};
+      q_prev    <= {(DEPTH * IDX_W) {1'b0}};
+      slot_from <= {(DEPTH * SLOT_W) {1'b0}};
+      late      <= 1'b0;
     end else begin
-      q_valid    <= next_valid;
-      q_bank     <= next_bank;
-      q_src      <= next_src;
-      q_idx      <= next_idx;
-      q_prev     <= next_prev;
-      slot_from  <= next_from;
-      slot_fresh <= next_fresh;
-      late       <= (sync_rule & |(q_valid & rule_drop)) | join_drop;
+      q_valid   <= next_valid;
+      q_bank    <= next_bank;
+      q_src     <= next_src;
+      q_idx     <= next_idx;
+      q_prev    <= next_prev;
+      slot_from <= next_from;
+      late      <= |rule_gone;
     end
   end
 
@@ -569,8 +606,10 @@ module tmo_swq (
   end
 
   // TARGETED BANKS
+  // An engine push that a sync cancelled at the last edge lets go of its bank
+  // at once. A flush cancels at the edge that samples it, like the host flush.
   wire check_target = chk_start ? start_bank : chk_bank;
-  wire check_live = chk_start | chk_running;
+  wire check_live = chk_start | (chk_running & ~chk_withdrawn);
   wire [1:0] entry_target = {|(q_valid & q_bank), |(q_valid & ~q_bank)};
   wire [1:0] check_targets = {check_live & check_target, check_live & ~check_target};
 

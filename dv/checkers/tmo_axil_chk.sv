@@ -58,31 +58,46 @@ module tmo_axil_chk (
     end
   end
 
+  // FIRST RESET
+  // A run may start from a random state, so nothing is checked before the
+  // first edge that sees reset low.
+  bit seen_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end
+  end
+
   // RESET
-  // Checked with reset low, so these carry no disable.
+  // Checked with reset low, so these carry no reset disable.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  assert property (@(posedge clk) disable iff (!seen_reset) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else begin
     failures++;
     $error("AXI4-Lite ready high in reset");
   end
 
   a_resp_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!seen_reset) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
   else begin
     failures++;
     $error("AXI4-Lite response valid in reset");
   end
 
   a_no_accept_at_release :
-  assert property (@(posedge clk) $rose(rst_n) |-> !s_axil_awready && !s_axil_arready)
+  assert property (@(posedge clk) disable iff (!seen_reset) $rose(
+      rst_n
+  ) |-> !s_axil_awready && !s_axil_arready)
   else begin
     failures++;
     $error("AXI4-Lite transfer accepted in the clock of the reset release");
   end
 
   a_arready_after_release :
-  assert property (@(posedge clk) $rose(rst_n) |=> s_axil_arready || !rst_n)
+  assert property (@(posedge clk) disable iff (!seen_reset) $rose(
+      rst_n
+  ) |=> s_axil_arready || !rst_n)
   else begin
     failures++;
     $error("ARREADY did not rise in the clock after the reset release");
@@ -90,7 +105,7 @@ module tmo_axil_chk (
 
   // MASTER SIDE, HELD BY THE TESTBENCH
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ))
@@ -100,7 +115,7 @@ module tmo_axil_chk (
   end
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
@@ -113,7 +128,7 @@ module tmo_axil_chk (
   end
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ))
@@ -123,7 +138,7 @@ module tmo_axil_chk (
   end
 
   a_master_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) !$isunknown(
       {s_axil_awvalid, s_axil_wvalid, s_axil_arvalid, s_axil_bready, s_axil_rready}
   ))
   else begin
@@ -133,7 +148,7 @@ module tmo_axil_chk (
 
   // SLAVE SIDE
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
@@ -143,7 +158,7 @@ module tmo_axil_chk (
   end
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
@@ -156,7 +171,7 @@ module tmo_axil_chk (
   end
 
   a_slave_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) !$isunknown(
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
   ))
   else begin
@@ -165,7 +180,7 @@ module tmo_axil_chk (
   end
 
   a_bresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_bvalid |-> s_axil_bresp == RESP_OKAY || s_axil_bresp == RESP_SLVERR)
   else begin
     failures++;
@@ -173,7 +188,7 @@ module tmo_axil_chk (
   end
 
   a_rresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       s_axil_rvalid |-> s_axil_rresp == RESP_OKAY || s_axil_rresp == RESP_SLVERR)
   else begin
     failures++;
@@ -182,56 +197,56 @@ module tmo_axil_chk (
 
   // ONE WRITE AND ONE READ AT A TIME
   a_aw_with_w :
-  assert property (@(posedge clk) s_axil_awready == s_axil_wready)
+  assert property (@(posedge clk) disable iff (!seen_reset) s_axil_awready == s_axil_wready)
   else begin
     failures++;
     $error("AWREADY and WREADY differ");
   end
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !wr_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) aw_fire |-> !wr_open)
   else begin
     failures++;
     $error("write accepted while another is in flight");
   end
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !rd_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) ar_fire |-> !rd_open)
   else begin
     failures++;
     $error("read accepted while another is in flight");
   end
 
   a_no_awready_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_open |-> !s_axil_awready)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) wr_open |-> !s_axil_awready)
   else begin
     failures++;
     $error("AWREADY high with a write in flight");
   end
 
   a_no_arready_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_open |-> !s_axil_arready)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) rd_open |-> !s_axil_arready)
   else begin
     failures++;
     $error("ARREADY high with a read in flight");
   end
 
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> wr_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) s_axil_bvalid |-> wr_open)
   else begin
     failures++;
     $error("write response without an accepted write");
   end
 
   a_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> rd_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) s_axil_rvalid |-> rd_open)
   else begin
     failures++;
     $error("read response without an accepted read");
   end
 
   a_w_with_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire == aw_fire)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) w_fire == aw_fire)
   else begin
     failures++;
     $error("write address and data accepted on different edges");
@@ -239,7 +254,7 @@ module tmo_axil_chk (
 
   // HOST PUSH
   a_push_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       csr_push_req && !in_push_done |=>
       csr_push_req && $stable(
       csr_push_bank
@@ -252,7 +267,7 @@ module tmo_axil_chk (
   end
 
   a_push_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset)
       csr_push_req && in_push_done |=> !csr_push_req)
   else begin
     failures++;
@@ -260,14 +275,14 @@ module tmo_axil_chk (
   end
 
   a_push_in_write :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_push_req |-> wr_open && !s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) csr_push_req |-> wr_open && !s_axil_bvalid)
   else begin
     failures++;
     $error("push request outside its write, or answered before the verdict");
   end
 
   a_done_with_push :
-  assert property (@(posedge clk) disable iff (!rst_n) in_push_done |-> csr_push_req)
+  assert property (@(posedge clk) disable iff (!rst_n || !seen_reset) in_push_done |-> csr_push_req)
   else begin
     failures++;
     $error("push verdict without a push request");

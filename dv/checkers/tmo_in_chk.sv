@@ -37,18 +37,33 @@ module tmo_in_chk (
     input logic         chk_start,
     input logic         chk_start_bank,
     input logic         chk_running,
+    input logic         chk_cancel,
     input logic         chk_bank,
-    input logic [  1:0] chk_src
+    input logic [  1:0] chk_src,
+    input logic [  7:0] q_src
 );
 
   `include "tmo_defs.vh"
 
   localparam int DEPTH = TMO_SWQ_DEPTH;
 
+  // An engine push cancelled by the sync at the last edge
+  wire chk_withdrawn = chk_running && chk_src == TMO_SRC_ENGINE && in_sync_s1;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A run may start from a random state, so nothing is checked before the
+  // first edge that sees reset low.
+  bit seen_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !seen_reset);
 
   // READY
   a_ready_stays :
@@ -79,11 +94,11 @@ module tmo_in_chk (
   else $error("host verdict fields outside the done pulse");
 
   // ENGINE PUSH HANDSHAKE
-  // The engine may drop its request in the clock of a flush.
+  // The engine may drop its request in the clock of a flush or of a cancel.
   wire [65:0] eng_fields = {eng_push_bank, eng_push_idx, eng_push_revert};
 
   a_eng_hold :
-  assert property (eng_push_req && !in_eng_push_done && !eng_flush |=>
+  assert property (eng_push_req && !in_eng_push_done && !eng_flush && !chk_cancel |=>
       eng_flush || (eng_push_req && $stable(
       eng_fields
   )))
@@ -93,6 +108,15 @@ module tmo_in_chk (
   a_eng_done_req :
   assert property (in_eng_push_done && chk_src == TMO_SRC_ENGINE |-> eng_push_req && !eng_flush)
   else $error("engine verdict without a live request");
+
+  // The engine withdraws a push that a moving sync or a flush cancelled.
+  a_eng_withdraw :
+  assert property (chk_cancel |=> !eng_push_req)
+  else $error("engine push request still high after its cancel");
+
+  a_cancel_quiet :
+  assert property (chk_cancel |-> !in_eng_push_done && !in_push_done)
+  else $error("verdict in the clock of a cancel");
 
   a_eng_quiet :
   assert property (!in_eng_push_done |-> !in_eng_push_ok)
@@ -129,6 +153,12 @@ module tmo_in_chk (
     assert property (q_valid[slot] |-> q_prev[slot*64+:64] == q_idx[slot*64+:64] - 64'd1)
     else $error("queue slot %0d lane-1 value is not its index minus one", slot);
 
+    if (slot > 0) begin : g_revert
+      a_revert_head :
+      assert property (q_valid[slot] |-> q_src[slot*2+:2] != TMO_SRC_REVERT)
+      else $error("revert entry in slot %0d, behind the head", slot);
+    end
+
     a_lock_entry :
     assert property (q_valid[slot] |-> in_bank_lock[q_bank[slot]])
     else $error("bank %0d targeted by slot %0d is not locked", q_bank[slot], slot);
@@ -147,6 +177,28 @@ module tmo_in_chk (
   assert property (in_ev_fire |-> !$past(in_sync_busy))
   else $error("swap fired while a sync check was pending");
 
+  // SYNC CHECK
+  // Pending in the three clocks after a moving sync, unless another restarts it
+  a_sync_pending :
+  assert property (in_sync_s1 |-> in_sync_busy)
+  else $error("sync check not pending after a moving sync");
+
+  a_sync_length :
+  assert property ($fell(
+      in_sync_busy
+  ) |-> $past(
+      in_sync_s1, 3
+  ) && !$past(
+      in_sync_s1, 2
+  ) && !$past(
+      in_sync_s1
+  ))
+  else $error("sync check not pending for exactly three clocks");
+
+  a_sync_start :
+  assert property ($rose(in_sync_busy) |-> in_sync_s1)
+  else $error("sync check pending without a moving sync");
+
   // BANK LOCK
   a_lock_active :
   assert property (in_bank_lock[in_active_bank])
@@ -157,11 +209,11 @@ module tmo_in_chk (
   else $error("bank of a starting push check is not locked");
 
   a_lock_running :
-  assert property (chk_running |-> in_bank_lock[chk_bank])
+  assert property (chk_running && !chk_withdrawn |-> in_bank_lock[chk_bank])
   else $error("bank of a push in check is not locked");
 
   a_busy_check :
-  assert property (in_push_busy == (chk_start || chk_running))
+  assert property (in_push_busy == (chk_start || (chk_running && !chk_withdrawn)))
   else $error("push busy does not follow the check");
 
   a_lock_drain :
@@ -208,6 +260,8 @@ bind tmo_in tmo_in_chk u_in_chk (
     .chk_start       (u_swq.chk_start),
     .chk_start_bank  (u_swq.start_bank),
     .chk_running     (u_swq.chk_running),
+    .chk_cancel      (u_swq.chk_cancel),
     .chk_bank        (u_swq.chk_bank),
-    .chk_src         (u_swq.chk_src)
+    .chk_src         (u_swq.chk_src),
+    .q_src           (u_swq.q_src)
 );

@@ -120,6 +120,7 @@ module tb_tmo_in;
   logic  [1:0] seen_push_rej;
   logic  seen_eng_done;
   logic  seen_eng_ok;
+  logic  seen_eng_cancel;
 
   function automatic void mismatch(string what, logic [63:0] expected, logic [63:0] got);
     test_errors++;
@@ -222,11 +223,13 @@ module tb_tmo_in;
   endfunction
 
   always @(negedge clk) begin
+    seen_eng_cancel = 1'b0;
     if (!rst_n) begin
       m.reset();
     end else begin
       m.eval(st);
       compare();
+      seen_eng_cancel = m.e_cancel;
       if ($time / 10 >= trace_from && $time / 10 <= trace_to) trace();
     end
     seen_push_done = in_push_done;
@@ -257,6 +260,9 @@ module tb_tmo_in;
   int               p_txon_flip;  // percent
   int               host_cool;
   int               eng_cool;  // clocks after a flush before the engine pushes again
+  int               eng_cancels;  // engine pushes cancelled in check
+  int               sync_hold;  // clocks that sync stays high
+  int               p_sync_hold;  // percent of random syncs held high
   logic       [1:0] host_log                                                         [$];
   logic             eng_log                                                          [$];
 
@@ -266,6 +272,7 @@ module tb_tmo_in;
     st.gain   = 16'h4000;
     host_cool = 0;
     eng_cool  = 0;
+    sync_hold = 0;
     host_log.delete();
     eng_log.delete();
   endfunction
@@ -283,6 +290,7 @@ module tb_tmo_in;
     p_flush_host = 0;
     p_flush_eng  = 0;
     p_sync       = 0;
+    p_sync_hold  = 0;
     p_load       = 0;
     p_settings   = 0;
     p_txon_flip  = 0;
@@ -323,8 +331,9 @@ module tb_tmo_in;
     @(posedge clk);
     #1;
 
-    // Pulses last one clock
-    st.sync       = 1'b0;
+    // Pulses last one clock, unless sync is held
+    if (sync_hold > 0) sync_hold--;
+    else st.sync = 1'b0;
     st.flush_host = 1'b0;
     st.eng_flush  = 1'b0;
 
@@ -339,6 +348,13 @@ module tb_tmo_in;
     if (st.eng_req && seen_eng_done) begin
       st.eng_req = 1'b0;
       eng_log.push_back(seen_eng_ok);
+    end
+
+    // The engine withdraws a push that a moving sync cancelled.
+    if (st.eng_req && seen_eng_cancel) begin
+      st.eng_req = 1'b0;
+      eng_cancels++;
+      eng_cool = 1;
     end
 
     case (beat_mode)
@@ -392,7 +408,10 @@ module tb_tmo_in;
         st.eng_req   = 1'b0;
         eng_cool     = TMO_PUSH_CLK + 1;
       end
-      if ($urandom_range(999) < p_sync) st.sync = 1'b1;
+      if (sync_hold == 0 && $urandom_range(999) < p_sync) begin
+        st.sync = 1'b1;
+        if ($urandom_range(99) < p_sync_hold) sync_hold = $urandom_range(12, 1);
+      end
       if ($urandom_range(999) < p_load) st.sync_load = pick_load();
     end
   endtask
@@ -459,11 +478,13 @@ module tb_tmo_in;
   task automatic eng_push(logic bank, logic [63:0] idx, logic revert, output logic ok);
     int waited = 0;
     int logged = eng_log.size();
+    int cancelled = eng_cancels;
+    while (eng_cool > 0) tick();
     st.eng_req    = 1'b1;
     st.eng_bank   = bank;
     st.eng_idx    = idx;
     st.eng_revert = revert;
-    while (eng_log.size() == logged && waited < WAIT_LIMIT) begin
+    while (eng_log.size() == logged && eng_cancels == cancelled && waited < WAIT_LIMIT) begin
       tick();
       waited++;
     end
@@ -633,9 +654,9 @@ module tb_tmo_in;
 
     // Backward: engine entry dropped, revert to L+64 at the head, hosts kept
     c = m.count;
-    host_push_expect(1'b1, c + 64'd300, TMO_REJ_NONE, "host 300");
+    eng_push_expect(1'b1, c + 64'd300, 1'b1, 1'b1, "revert 300");
     eng_push_expect(1'b0, c + 64'd400, 1'b0, 1'b1, "engine 400");
-    eng_push_expect(1'b1, c + 64'd600, 1'b1, 1'b1, "revert 600");
+    host_push_expect(1'b1, c + 64'd600, TMO_REJ_NONE, "host 600");
     host_push_expect(1'b0, c + 64'd5000, TMO_REJ_NONE, "host 5000");
     load  = m.count + 64'd6 - 64'd1000;
     lates = 0;
@@ -654,7 +675,6 @@ module tb_tmo_in;
     tick();
 
     // Forward with a revert: host 65 past L is dropped
-    host_push_expect(1'b0, m.count + 64'd300, TMO_REJ_NONE, "host 300");
     c = m.count;
     eng_push_expect(1'b1, c + 64'd500, 1'b1, 1'b1, "revert 500");
     host_push_expect(1'b0, c + 64'd3000, TMO_REJ_NONE, "host 3000");
@@ -720,73 +740,124 @@ module tb_tmo_in;
     end_test();
   endtask
 
-  // Pushes restarted by a sync get their verdict at the edge where the sync
-  // check ends, and are ruled on with the queue.
+  // Raises sync so that it is taken at the next edge; the clock after that
+  // edge is the first one where a request set now would show.
+  task automatic sync_now();
+    st.sync = 1'b1;
+    tick();
+  endtask
+
+  task automatic eng_request(logic bank, logic [63:0] idx, logic revert);
+    st.eng_req    = 1'b1;
+    st.eng_bank   = bank;
+    st.eng_idx    = idx;
+    st.eng_revert = revert;
+  endtask
+
+  // Ticks until the engine request falls, counting late pulses on the way.
+  task automatic eng_settle(output int lates);
+    int waited = 0;
+    lates = 0;
+    while (st.eng_req && waited < 20) begin
+      tick();
+      if (in_ev_late) lates++;
+      waited++;
+    end
+    repeat (6) begin
+      tick();
+      if (in_ev_late) lates++;
+    end
+  endtask
+
+  // A push accepted at the edge of a moving sync is checked against the moved
+  // count and joins at the edge where the sync rule acts, which leaves it alone.
   task automatic test_join_at_rule();
     logic [63:0] load;
+    logic [63:0] idx;
     int lates;
-    int dones;
+    int cancels;
     start_test("join_at_sync_rule");
     beat_mode = BEAT_ALL;
     ticks(4);
 
-    // Engine push: accepted, then dropped by the rule
+    // Engine push, which the rule would drop were it in the queue
     load = m.count + 64'd6 - 64'd500;
     st.sync_load = load;
     ticks(3);
-    st.eng_req    = 1'b1;
-    st.eng_bank   = 1'b1;
-    st.eng_idx    = m.count + 64'd100;
-    st.eng_revert = 1'b0;
-    st.sync       = 1'b1;
-    lates         = 0;
-    for (int i = 0; i < 10; i++) begin
-      tick();
-      if (in_ev_late) lates++;
-    end
+    sync_now();
+    eng_request(1'b1, m.count + 64'd100, 1'b0);
+    eng_settle(lates);
     expect_true(eng_log.size() == 1 && eng_log[0] === 1'b1, "engine push accepted");
-    expect_true(lates == 1 && in_swq_count == 0, "engine push dropped by the sync rule");
+    expect_true(lates == 0 && in_swq_count == 1 && m.q[0].src == TMO_SRC_ENGINE,
+                "engine entry joining at the rule edge stays");
+    st.eng_flush = 1'b1;
+    tick();
 
-    // Revert push: moved to the head, and a host 65 past L leaves
-    load = m.count + 64'd1000;
+    // Revert push keeps its own index
+    load = m.count + 64'd6 + 64'd1000;
     st.sync_load = load;
-    host_idle();
-    host_push_expect(1'b0, load + 64'd65, TMO_REJ_NONE, "host 65 past the coming load");
-    st.eng_req    = 1'b1;
-    st.eng_bank   = 1'b1;
-    st.eng_idx    = load + 64'd200;
-    st.eng_revert = 1'b1;
-    st.sync       = 1'b1;
-    lates         = 0;
-    for (int i = 0; i < 10; i++) begin
-      tick();
-      if (in_ev_late) lates++;
-    end
+    ticks(3);
+    sync_now();
+    idx = m.count + 64'd300;
+    eng_request(1'b0, idx, 1'b1);
+    eng_settle(lates);
     expect_true(eng_log.size() == 2 && eng_log[1] === 1'b1, "revert push accepted");
-    expect_true(lates == 1 && in_swq_count == 1 && in_swq_eng_count == 1,
-                "host dropped behind the moved revert");
-    expect_true(m.q.size() == 1 && m.q[0].idx == load + 64'd64, "revert moved to L+64");
+    expect_true(lates == 0 && m.q.size() == 1 && m.q[0].idx == idx,
+                "revert joining at the rule edge keeps its index");
+
+    // A second revert push finds the queue not empty
+    eng_push_expect(1'b1, m.count + 64'd1000, 1'b1, 1'b0, "revert push behind an entry");
+    expect_true(m.n_rej[TMO_REJ_ORDER] == 1, "revert push rejected for ORDER");
+    host_push_expect(1'b1, m.count + 64'd2000, TMO_REJ_NONE, "host behind the revert");
 
     // Revert push in check runs through a flush
-    st.eng_flush = 1'b1;
-    tick();
     beat_mode = BEAT_NONE;
     ticks(4);
+    while (m.q.size() != 0 && m.q[0].src == TMO_SRC_REVERT) begin
+      beats(1);
+    end
     st.flush_host = 1'b1;
     tick();
-    st.eng_req    = 1'b1;
-    st.eng_bank   = 1'b0;
-    st.eng_idx    = m.count + 64'd300;
-    st.eng_revert = 1'b1;
+    eng_request(1'b0, m.count + 64'd300, 1'b1);
     tick();
+    cancels      = eng_cancels;
     st.eng_flush = 1'b1;
     st.eng_req   = 1'b0;
-    dones        = 0;
-    for (int i = 0; i < 6; i++) begin
-      tick();
-      if (seen_eng_done && seen_eng_ok) dones++;
+    for (int i = 0; i < 6; i++) tick();
+    expect_true(m.q.size() == 1 && m.q[0].src == TMO_SRC_REVERT && eng_cancels == cancels,
+                "revert push finished after the flush");
+    end_test();
+  endtask
+
+  // Revert pushes whose check a moving sync restarts at L + 66
+  task automatic test_revert_restart();
+    logic [63:0] load;
+    int lates;
+    start_test("revert_push_restart");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+    for (int offset = 0; offset <= 2; offset++) begin
+      load = m.count + 64'd6 + 64'(2 * offset) + 64'd5000;
+      st.sync_load = load;
+      ticks(3);
+      eng_request(1'b1, m.count + 64'd200, 1'b1);
+      for (int i = 0; i < offset; i++) tick();
+      sync_now();
+      eng_settle(lates);
+      expect_true(eng_log.size() != 0 && eng_log[$] === 1'b1, $sformatf(
+                  "revert push accepted, sync at accept edge + %0d", offset + 1));
+      if (offset < 2) begin
+        expect_true(m.q.size() == 1 && m.q[0].idx == load + 64'd66 && lates == 0, $sformatf(
+                    "revert restarted at L+66, offset %0d", offset));
+      end else begin
+        // The verdict edge leaves the push alone and the rule moves the entry.
+        expect_true(m.q.size() == 1 && m.q[0].idx == load + 64'd64 && lates == 0,
+                    "revert joined before the rule and moved to L+64");
+      end
+      while (m.q.size() != 0) tick();
     end
-    expect_true(dones == 1 && in_swq_eng_count == 2, "revert push finished after the flush");
+    expect_true(m.n_revert_repush == 2, $sformatf("two revert restarts, saw %0d", m.n_revert_repush
+                ));
     end_test();
   endtask
 
@@ -838,23 +909,24 @@ module tb_tmo_in;
   endtask
 
   // The sync pulse goes up `offset` clocks after the request, so the count
-  // moves at edge e+1+offset of a check that starts in clock e.
+  // moves at edge e+1+offset of a check accepted at edge e. An engine push is
+  // cancelled there and withdrawn.
   task automatic restart_case(int offset, logic [1:0] want, bit want_late, bit engine);
     logic [63:0] c;
     logic [63:0] idx;
     logic [1:0] rej;
-    logic ok;
     int lates;
     int waited;
+    int logged;
+    int cancels;
     c = m.count;
     st.sync_load = c + 64'd6 + 64'(2 * offset) + 64'd20;
     ticks(3);
-    idx = m.count + 64'd70;
+    idx     = m.count + 64'd70;
+    logged  = eng_log.size();
+    cancels = eng_cancels;
     if (engine) begin
-      st.eng_req    = 1'b1;
-      st.eng_bank   = 1'b1;
-      st.eng_idx    = idx;
-      st.eng_revert = 1'b0;
+      eng_request(1'b1, idx, 1'b0);
     end else begin
       st.host_req  = 1'b1;
       st.host_bank = 1'b1;
@@ -870,9 +942,12 @@ module tb_tmo_in;
       tick();
       waited++;
     end
-    if (engine) begin
-      ok = eng_log.size() != 0 ? eng_log[$] : 1'bx;
-      expect_true(ok === (want == TMO_REJ_NONE), $sformatf("engine restart offset %0d", offset));
+    if (engine && offset < 2) begin
+      expect_true(eng_log.size() == logged && eng_cancels == cancels + 1, $sformatf(
+                  "engine push cancelled without a verdict, offset %0d", offset));
+    end else if (engine) begin
+      expect_true(eng_log.size() == logged + 1 && eng_log[$] === (want == TMO_REJ_NONE), $sformatf(
+                  "engine verdict, offset %0d", offset));
     end else begin
       rej = host_log.size() != 0 ? host_log[$] : 2'bxx;
       expect_true(rej === want, $sformatf("host restart offset %0d: reason %0d", offset, rej));
@@ -886,6 +961,7 @@ module tb_tmo_in;
     st.flush_host = 1'b1;
     st.eng_flush  = 1'b1;
     tick();
+    ticks(4);
   endtask
 
   task automatic test_restart();
@@ -896,11 +972,145 @@ module tb_tmo_in;
     restart_case(0, TMO_REJ_LEAD, 1'b0, 1'b0);
     restart_case(1, TMO_REJ_LEAD, 1'b0, 1'b0);
     restart_case(2, TMO_REJ_NONE, 1'b1, 1'b0);
-    restart_case(0, TMO_REJ_LEAD, 1'b0, 1'b1);
+    restart_case(0, TMO_REJ_NONE, 1'b0, 1'b1);
+    restart_case(1, TMO_REJ_NONE, 1'b0, 1'b1);
+    restart_case(2, TMO_REJ_NONE, 1'b1, 1'b1);
     ticks(4);
     idx = m.count + 64'd70;
     host_push_expect(1'b1, idx, TMO_REJ_NONE, "same lead without a sync");
-    expect_true(m.n_restart == 3, $sformatf("three restarts, saw %0d", m.n_restart));
+    expect_true(m.n_restart == 2, $sformatf("two restarts, saw %0d", m.n_restart));
+    expect_true(m.n_cancel == 2, $sformatf("two cancels, saw %0d", m.n_cancel));
+    end_test();
+  endtask
+
+  // A flush at the edge where the rule acts: the entry both remove is late.
+  // A flush an edge earlier leaves nothing for the rule.
+  task automatic test_rule_flush_edge();
+    int lates;
+    start_test("sync_rule_and_flush_edge");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+    for (int at = 1; at <= 3; at++) begin
+      host_idle();
+      host_push_expect(1'b1, m.count + 64'd300, TMO_REJ_NONE, "entry the jump passes");
+      sync_to(m.count + 64'd6 + 64'd100000);
+      ticks(at - 1);
+      st.flush_host = 1'b1;
+      lates = 0;
+      for (int i = 0; i < 8; i++) begin
+        tick();
+        if (in_ev_late) lates++;
+      end
+      expect_true(in_swq_count == 0 && lates == (at == 3), $sformatf(
+                  "flush at edge t+%0d: %0d late pulses", at, lates));
+    end
+    end_test();
+  endtask
+
+  // ORDER against the tail that a sync rule leaves. The start tail is far
+  // enough and the kept entry is not. The push is accepted `lag` edges after
+  // the sync at t, so the rule acts at the verdict edge (lag 0), inside the
+  // check (lags 1 and 2) or before it (lag 3). Lag 4 repeats lag 0 with the
+  // engine entry flushed in the check, so the slots move before the verdict.
+  task automatic test_rule_tail_order();
+    logic [63:0] c;
+    int waited;
+    int logged;
+    int wait_clocks;
+    start_test("order_against_rule_tail");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+    for (int lag = 0; lag <= 4; lag++) begin
+      c = m.count;
+      eng_push_expect(1'b0, c + 64'd100, 1'b0, 1'b1, "engine entry");
+      host_idle();
+      host_push_expect(1'b1, c + 64'h4000_0000_0000_0000, TMO_REJ_NONE, "far host");
+      host_idle();
+      host_push_expect(1'b0, c + 64'h7FFF_FFFF_FFFF_FF00, TMO_REJ_NONE, "farthest host");
+      host_idle();
+      sync_to(m.count + 64'd6 - 64'd1000);
+      wait_clocks = (lag == 4) ? 0 : lag;
+      for (int i = 0; i < wait_clocks; i++) tick();
+      logged       = host_log.size();
+      st.host_req  = 1'b1;
+      st.host_bank = 1'b1;
+      st.host_idx  = m.count + 64'd200;
+      if (lag == 4) begin
+        tick();
+        st.eng_flush = 1'b1;
+      end
+      waited = 0;
+      while (host_log.size() == logged && waited < 20) begin
+        tick();
+        waited++;
+      end
+      ticks(4);
+      expect_true(host_log.size() > logged && host_log[$] == TMO_REJ_ORDER, $sformatf(
+                  "ORDER against the rule tail, lag %0d", lag));
+      expect_true(m.q.size() == 1 && m.q[0].idx == c + 64'h4000_0000_0000_0000, $sformatf(
+                  "only the far host is left, lag %0d", lag));
+      st.flush_host = 1'b1;
+      tick();
+    end
+    end_test();
+  endtask
+
+  // Sync is taken on its rising edge, also across gaps and reset.
+  task automatic test_sync_level();
+    logic [63:0] c;
+    int moves;
+    start_test("sync_rising_edge");
+    beats(4);
+
+    // A level held over beats is one sync.
+    c = m.count;
+    st.sync_load = c + 64'd1000;
+    ticks(3);
+    moves     = m.n_moved;
+    sync_hold = 9;
+    st.sync   = 1'b1;
+    beats(6);
+    expect_true(m.n_moved == moves + 1 && in_idx_s1 === c + 64'd1000 + 64'd10,
+                "level held high taken once");
+    ticks(12);
+
+    // A level that rises in a gap applies to the next beat only.
+    st.sync_load = m.count + 64'd5000;
+    ticks(3);
+    sync_hold = 6;
+    st.sync   = 1'b1;
+    ticks(3);
+    moves = m.n_moved;
+    beats(5);
+    expect_true(m.n_moved == moves + 1, "level from a gap taken once");
+
+    // Two rising edges in one level-free gap count as one sync.
+    st.sync_load = m.count + 64'd9000;
+    ticks(3);
+    st.sync = 1'b1;
+    ticks(2);
+    st.sync = 1'b1;
+    ticks(2);
+    moves = m.n_moved;
+    beats(2);
+    expect_true(m.n_moved == moves + 1 && in_idx_s1 === m.sc_load + 64'd2, "two edges, one sync");
+
+    // High through reset: the first edge after release is an event.
+    moves = m.n_moved;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    idle_inputs();
+    st.sync_load = 64'd777;
+    st.sync = 1'b1;
+    sync_hold = 20;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    ticks(3);
+    beats(2);
+    expect_true(in_idx_s1 === 64'd779 && m.n_moved == moves + 1,
+                "level high through reset taken once");
     end_test();
   endtask
 
@@ -1008,7 +1218,7 @@ module tb_tmo_in;
     host_push_expect(1'b1, c + 64'd100, TMO_REJ_NONE, "entry 1");
     eng_push_expect(1'b0, c + 64'd200, 1'b0, 1'b1, "entry 2");
     host_push_expect(1'b1, c + 64'd300, TMO_REJ_NONE, "entry 3");
-    eng_push_expect(1'b0, c + 64'd400, 1'b1, 1'b1, "entry 4");
+    eng_push_expect(1'b0, c + 64'd400, 1'b0, 1'b1, "entry 4");
     host_push_expect(1'b1, c + 64'd500, TMO_REJ_FULL, "fifth");
     host_push_expect(1'b1, c + 64'd10, TMO_REJ_FULL, "full ahead of lead");
     eng_push_expect(1'b1, c + 64'd500, 1'b0, 1'b0, "engine fifth");
@@ -1039,9 +1249,9 @@ module tb_tmo_in;
     start_test("flushes");
     beats(2);
     c = m.count;
-    host_push_expect(1'b0, c + 64'd100, TMO_REJ_NONE, "host");
+    eng_push_expect(1'b0, c + 64'd100, 1'b1, 1'b1, "revert");
     eng_push_expect(1'b1, c + 64'd200, 1'b0, 1'b1, "engine");
-    eng_push_expect(1'b0, c + 64'd300, 1'b1, 1'b1, "revert");
+    host_push_expect(1'b0, c + 64'd300, TMO_REJ_NONE, "host");
     host_push_expect(1'b1, c + 64'd400, TMO_REJ_NONE, "host");
     st.flush_host = 1'b1;
     tick();
@@ -1142,6 +1352,7 @@ module tb_tmo_in;
     p_flush_host = 8;
     p_flush_eng  = 5;
     p_sync       = 4;
+    p_sync_hold  = 20;
     p_load       = 20;
     p_settings   = 20;
     p_txon_flip  = 3;
@@ -1173,7 +1384,7 @@ module tb_tmo_in;
     endcase
   endtask
 
-  task automatic test_random(int flavour, int clocks, ref int tallies[10]);
+  task automatic test_random(int flavour, int clocks, ref int tallies[12]);
     start_test($sformatf("random_%0d", flavour));
     random_knobs(flavour);
     if (flavour == 5) begin
@@ -1194,6 +1405,8 @@ module tb_tmo_in;
     tallies[7] += m.n_restart;
     tallies[8] += m.n_cancel;
     tallies[9] += m.n_revert_moved;
+    tallies[10] += m.n_rule_in_check;
+    tallies[11] += m.n_held_level;
     $display("  fires %0d/%0d, rejects full %0d lead %0d order %0d", m.n_fire_lane[0],
              m.n_fire_lane[1], m.n_rej[TMO_REJ_FULL], m.n_rej[TMO_REJ_LEAD],
              m.n_rej[TMO_REJ_ORDER]);
@@ -1220,8 +1433,8 @@ module tb_tmo_in;
   endtask
 
   // Each listed event must have happened somewhere in the random runs.
-  task automatic test_random_reach(int tallies[10]);
-    string names[10] = '{
+  task automatic test_random_reach(int tallies[12]);
+    string names[12] = '{
         "lane-0 fires",
         "lane-1 fires",
         "FULL",
@@ -1231,7 +1444,9 @@ module tb_tmo_in;
         "moving syncs",
         "check restarts",
         "engine cancels",
-        "reverts moved"
+        "reverts moved",
+        "sync rules during a push check",
+        "beats under a held sync level"
     };
     test_name   = "random_reach";
     test_errors = 0;
@@ -1248,7 +1463,7 @@ module tb_tmo_in;
   initial begin
     int seed;
     int clocks;
-    int tallies[10];
+    int tallies[12];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     void'($urandom(seed));
@@ -1265,6 +1480,10 @@ module tb_tmo_in;
     test_restart();
     test_due_during_sync();
     test_join_at_rule();
+    test_revert_restart();
+    test_rule_flush_edge();
+    test_rule_tail_order();
+    test_sync_level();
     test_order_after_rule();
     test_rule_after_flush();
     test_sync_no_beat();

@@ -39,13 +39,17 @@ package tmo_in_ref_pkg;
     return $signed(a - b);
   endfunction
 
+  // Clock k runs from edge k to edge k+1. eval() takes the state after edge k
+  // and the inputs of clock k, and gives the outputs of clock k and the
+  // decisions for edge k+1. commit() applies them at edge k+1.
   class in_ref;
 
-    // CLOCK k STATE (after edge k)
+    // STATE AFTER EDGE k
     longint unsigned        clock_no;
     bit                     ready;
     logic            [63:0] count;
-    bit                     sync_held;
+    bit                     sync_prev;  // sync level at the last edge that could take a beat
+    bit                     sync_held;  // sync event waiting for a beat
     logic            [63:0] load_prev;  // SYNC_LOAD in the clock before
 
     // STAGE 1
@@ -57,26 +61,26 @@ package tmo_in_ref_pkg;
     logic            [ 1:0] txon_s1;
     bit                     txen_s1;
     bit                     gap_s1;
-    bit                     sync_s1;
+    bit                     sync_s1;  // the beat at edge k moved the count
     logic            [15:0] gain_s1;
     logic            [23:0] shift_s1;
 
     // TX_ON SAMPLES
-    bit                     ring                                        [RING];
+    bit                     ring                                                             [RING];
     longint unsigned        samples;
 
     // BANKS AND EVENTS
     bit                     active;
-    int                     drain                                       [   2];
+    int                     drain                                                            [   2];
     bit                     ev_fire;
     bit                     ev_fire_bank;
     logic            [ 1:0] ev_fire_src;
     bit                     ev_late;
 
     // QUEUE
-    swap_t                  q                                           [   $];
+    swap_t                  q                                                                [   $];
 
-    // PUSH CHECK
+    // PUSH CHECK, accepted at edge chk_start
     bit                     chk_on;
     bit                     chk_host;
     bit                     chk_bank;
@@ -85,14 +89,16 @@ package tmo_in_ref_pkg;
     logic            [63:0] chk_count;
     logic            [63:0] chk_tail;
     bit                     chk_had;
+    bit                     chk_rule_had;  // a sync rule acted during the check
+    logic            [63:0] chk_rule_tail;
     longint unsigned        chk_start;
 
-    // SYNC CHECK
+    // SYNC CHECK, started at edge sc_edge
     bit                     sc_on;
     longint unsigned        sc_edge;
     logic            [63:0] sc_load;
 
-    // CLOCK k DECISIONS
+    // OUTPUTS OF CLOCK k
     stim_t                  in;
     bit                     e_busy;
     bit                     e_cancel;
@@ -104,14 +110,17 @@ package tmo_in_ref_pkg;
     logic            [ 1:0] e_lock;
 
     // EVENT TALLIES
-    int                     n_fire_lane                                 [   2];
-    int                     n_rej                                       [   4];
+    int                     n_fire_lane                                                      [   2];
+    int                     n_rej                                                            [   4];
     int                     n_late;
     int                     n_moved;
     int                     n_restart;
     int                     n_cancel;
     int                     n_accept_eng;
     int                     n_revert_moved;
+    int                     n_revert_repush;
+    int                     n_rule_in_check;
+    int                     n_held_level;
 
     function new();
       reset();
@@ -121,6 +130,7 @@ package tmo_in_ref_pkg;
       clock_no  = 0;
       ready     = 0;
       count     = '0;
+      sync_prev = 0;
       sync_held = 0;
       load_prev = '0;
       valid_s1  = 0;
@@ -144,38 +154,43 @@ package tmo_in_ref_pkg;
       ev_fire_src  = '0;
       ev_late      = 0;
       q.delete();
-      chk_on    = 0;
-      chk_host  = 0;
-      chk_bank  = 0;
-      chk_src   = '0;
-      chk_idx   = '0;
-      chk_count = '0;
-      chk_tail  = '0;
-      chk_had   = 0;
-      chk_start = 0;
-      sc_on     = 0;
-      sc_edge   = 0;
-      sc_load   = '0;
-      e_busy    = 0;
-      e_cancel  = 0;
-      e_restart = 0;
-      e_done    = 0;
-      e_host    = 0;
-      e_rej     = '0;
-      e_pending = 0;
-      e_lock    = '0;
+      chk_on        = 0;
+      chk_host      = 0;
+      chk_bank      = 0;
+      chk_src       = '0;
+      chk_idx       = '0;
+      chk_count     = '0;
+      chk_tail      = '0;
+      chk_had       = 0;
+      chk_rule_had  = 0;
+      chk_rule_tail = '0;
+      chk_start     = 0;
+      sc_on         = 0;
+      sc_edge       = 0;
+      sc_load       = '0;
+      e_busy        = 0;
+      e_cancel      = 0;
+      e_restart     = 0;
+      e_done        = 0;
+      e_host        = 0;
+      e_rej         = '0;
+      e_pending     = 0;
+      e_lock        = '0;
     endfunction
 
     function void clear_tallies();
       n_fire_lane[0] = 0;
       n_fire_lane[1] = 0;
       foreach (n_rej[i]) n_rej[i] = 0;
-      n_late         = 0;
-      n_moved        = 0;
-      n_restart      = 0;
-      n_cancel       = 0;
-      n_accept_eng   = 0;
-      n_revert_moved = 0;
+      n_late          = 0;
+      n_moved         = 0;
+      n_restart       = 0;
+      n_cancel        = 0;
+      n_accept_eng    = 0;
+      n_revert_moved  = 0;
+      n_revert_repush = 0;
+      n_rule_in_check = 0;
+      n_held_level    = 0;
     endfunction
 
     function int eng_entries();
@@ -184,14 +199,18 @@ package tmo_in_ref_pkg;
       return n;
     endfunction
 
+    // The check starts against the count and the queue after the accept edge.
     function void snapshot_check();
-      chk_count = count;
-      chk_had   = q.size() != 0;
-      chk_tail  = chk_had ? q[q.size()-1].idx : '0;
+      chk_start    = clock_no;
+      chk_count    = count;
+      chk_had      = q.size() != 0;
+      chk_tail     = chk_had ? q[q.size()-1].idx : '0;
+      chk_rule_had = 0;
     endfunction
 
-    // EDGE k+1 DECISIONS, from the state and inputs of clock k
+    // DECISIONS FOR EDGE k+1
     bit           x_beat;
+    bit           x_event;
     bit           x_moved;
     logic  [63:0] x_first;
     bit           x_fire;
@@ -200,35 +219,25 @@ package tmo_in_ref_pkg;
     bit           x_rule;
     bit           x_late;
     bit           x_rev_moved;
-    swap_t        x_left      [$];  // queue after this edge, before a push joins
+    swap_t        x_ruled     [$];  // what the sync rule leaves of the queue
+    swap_t        x_left      [$];  // queue after the edge, before a push joins
 
-    // CLOCK k: push check, removals, verdict and lock
     function void eval(stim_t s);
       bit apply;
-      bit rev_found;
-      int rev_pos;
+      bit in_window;
       bit drop[$];
 
-      in        = s;
+      in = s;
       e_restart = 0;
-      e_done    = 0;
-      e_rej     = TMO_REJ_NONE;
+      e_cancel = 0;
+      e_done = 0;
+      e_rej = TMO_REJ_NONE;
+      e_pending = sc_on && clock_no >= sc_edge && clock_no < sc_edge + TMO_SYNC_CLK;
 
-      // A sync that moved the count at edge k restarts a check begun at k-1 or k-2.
-      if (chk_on && sync_s1 && (clock_no == chk_start + 1 || clock_no == chk_start + 2)) begin
-        e_restart = 1;
-        chk_start = clock_no;
-        snapshot_check();
-      end
-
-      e_busy = chk_on;
-      // A flush cancels an engine push in check; a revert push runs on.
-      e_cancel = chk_on && chk_src == TMO_SRC_ENGINE && s.eng_flush;
-      e_pending = sc_on && clock_no >= sc_edge && clock_no <= sc_edge + TMO_SYNC_CLK - 1;
-
-      // BEAT AND FIRING
+      // BEAT, SYNC AND FIRING
       x_beat = s.tvalid && ready;
-      apply = x_beat && (s.sync || sync_held);
+      x_event = s.sync && !sync_prev && ready;
+      apply = x_beat && (x_event || sync_held);
       x_moved = apply && (load_prev != count);
       x_first = apply ? load_prev : count;
       x_fire  = x_beat && !x_moved && !e_pending && q.size() != 0 &&
@@ -236,77 +245,78 @@ package tmo_in_ref_pkg;
       x_lane1 = x_fire && (q[0].idx == x_first + 64'd1);
       if (x_fire) x_fired = q[0];
 
-      // SYNC RULE
-      x_rule    = sc_on && (clock_no + 1 == sc_edge + TMO_SYNC_CLK);
-      x_late    = 0;
-      rev_found = 0;
-      rev_pos   = -1;
+      // SYNC RULE AT EDGE k+1, on the entries held now
+      x_rule      = sc_on && (clock_no + 1 == sc_edge + TMO_SYNC_CLK);
+      x_late      = 0;
+      x_rev_moved = 0;
       drop.delete();
+      x_ruled.delete();
+      if (x_rule) foreach (q[i]) if (q[i].src == TMO_SRC_REVERT) x_rev_moved = 1;
       foreach (q[i]) begin
         bit d = 0;
+        swap_t e = q[i];
         if (x_rule) begin
-          if (q[i].src == TMO_SRC_ENGINE) d = 1;
-          if (q[i].src == TMO_SRC_REVERT) begin
-            if (rev_found) d = 1;
-            else begin
-              rev_found = 1;
-              rev_pos   = i;
-            end
-          end
+          longint dl = distance(e.idx, sc_load);
+          if (e.src == TMO_SRC_ENGINE) d = 1;
+          if (e.src == TMO_SRC_HOST && (dl < TMO_MIN_LEAD ||
+                                        (x_rev_moved && dl < TMO_MIN_LEAD + TMO_MIN_GAP)))
+            d = 1;
+          if (e.src == TMO_SRC_REVERT) e.idx = sc_load + 64'(TMO_MIN_LEAD);
+          if (d) x_late = 1;
+          else x_ruled.push_back(e);
         end
         drop.push_back(d);
       end
-      if (x_rule) begin
-        foreach (q[i]) begin
-          if (q[i].src == TMO_SRC_HOST) begin
-            longint dl = distance(q[i].idx, sc_load);
-            if (dl < TMO_MIN_LEAD || (rev_found && dl < TMO_MIN_LEAD + TMO_MIN_GAP)) drop[i] = 1;
-          end
-          if (drop[i]) x_late = 1;
-        end
+
+      // A moving sync at the edge after the accept edge or the one after that
+      // restarts a host or revert push and cancels an engine push.
+      in_window = chk_on && sync_s1 && (clock_no == chk_start + 1 || clock_no == chk_start + 2);
+      if (chk_on && chk_src == TMO_SRC_ENGINE && (s.eng_flush || in_window)) e_cancel = 1;
+      // A cancel by the sync at edge k frees the bank in clock k; a flush
+      // cancels at the edge that samples it.
+      e_busy = chk_on && !(in_window && chk_src == TMO_SRC_ENGINE);
+      if (in_window && chk_src != TMO_SRC_ENGINE) begin
+        e_restart = 1;
+        if (chk_src == TMO_SRC_REVERT) chk_idx = idx_s1 + 64'(TMO_MIN_LEAD + TMO_MIN_GAP);
+        snapshot_check();
       end
 
-      // REMOVALS
-      x_left.delete();
-      foreach (q[i]) begin
-        if (x_fire && i == 0) continue;
-        if (s.flush_host && q[i].src == TMO_SRC_HOST) continue;
-        if (s.eng_flush && q[i].src == TMO_SRC_ENGINE) continue;
-        if (drop[i]) continue;
-        if (x_rule && i == rev_pos) continue;
-        x_left.push_back(q[i]);
-      end
-      x_rev_moved = x_rule && rev_found;
-      if (x_rev_moved) begin
-        swap_t r = q[rev_pos];
-        r.idx = sc_load + 64'(TMO_MIN_LEAD);
-        x_left.push_front(r);
-      end
-
-      // VERDICT
-      // ORDER holds against the tail at the start of the check and, so the
-      // queue stays in order when a sync rule drops that tail, against every
-      // entry that survives the sync rule at this edge. Fires and flushes at
-      // this edge do not count.
-      if (chk_on && !e_cancel && clock_no == chk_start + 2) begin
-        bit behind_left = 0;
-        foreach (q[i]) begin
-          if (drop[i] || (x_rule && i == rev_pos)) continue;
-          if (distance(chk_idx, q[i].idx) < TMO_MIN_GAP) behind_left = 1;
+      // VERDICT AT EDGE k+1, with the tail left by a rule at the same edge
+      if (chk_on && !e_cancel && clock_no == chk_start + TMO_PUSH_CLK - 1) begin
+        bit rule_had = chk_rule_had;
+        logic [63:0] rule_tail = chk_rule_tail;
+        if (x_rule) begin
+          rule_had  = x_ruled.size() != 0;
+          rule_tail = rule_had ? x_ruled[x_ruled.size()-1].idx : '0;
         end
         e_done = 1;
         e_host = chk_host;
         if (q.size() == TMO_SWQ_DEPTH) e_rej = TMO_REJ_FULL;
         else if (distance(chk_idx, chk_count) < TMO_MIN_LEAD) e_rej = TMO_REJ_LEAD;
-        else if ((chk_had && distance(chk_idx, chk_tail) < TMO_MIN_GAP) || behind_left)
+        else if ((chk_had && distance(
+                chk_idx, chk_tail
+            ) < TMO_MIN_GAP) || (rule_had && distance(
+                chk_idx, rule_tail
+            ) < TMO_MIN_GAP) || (chk_had && chk_src == TMO_SRC_REVERT))
           e_rej = TMO_REJ_ORDER;
       end
 
-      // The checker is free in the clock after a verdict or a cancel.
+      // REMOVALS AT EDGE k+1
+      x_left.delete();
+      foreach (q[i]) begin
+        swap_t e = q[i];
+        if (x_fire && i == 0) continue;
+        if (s.flush_host && e.src == TMO_SRC_HOST) continue;
+        if (s.eng_flush && e.src == TMO_SRC_ENGINE) continue;
+        if (drop[i]) continue;
+        if (x_rule && e.src == TMO_SRC_REVERT) e.idx = sc_load + 64'(TMO_MIN_LEAD);
+        x_left.push_back(e);
+      end
+
+      // A free checker takes a new push, the host first.
       if (!chk_on && (s.host_req || (s.eng_req && !(s.eng_flush && !s.eng_revert)))) begin
-        chk_on    = 1;
-        chk_host  = s.host_req;
-        chk_start = clock_no;
+        chk_on   = 1;
+        chk_host = s.host_req;
         if (s.host_req) begin
           chk_bank = s.host_bank;
           chk_idx  = s.host_idx;
@@ -339,35 +349,22 @@ package tmo_in_ref_pkg;
         n.bank = chk_bank;
         n.idx  = chk_idx;
         if (!chk_host) n_accept_eng++;
-        // A push that joins at the end of a sync check is ruled on with the queue.
-        if (x_rule && chk_src == TMO_SRC_ENGINE) begin
-          x_late = 1;
-        end else if (x_rule && chk_src == TMO_SRC_REVERT) begin
-          if (x_rev_moved) begin
-            x_late = 1;
-          end else begin
-            swap_t kept[$];
-            foreach (q[i]) begin
-              if (q[i].src == TMO_SRC_HOST && distance(
-                      q[i].idx, sc_load
-                  ) < TMO_MIN_LEAD + TMO_MIN_GAP)
-                x_late = 1;
-              else kept.push_back(q[i]);
-            end
-            n.idx = sc_load + 64'(TMO_MIN_LEAD);
-            kept.push_front(n);
-            q = kept;
-            n_revert_moved++;
-          end
-        end else begin
-          q.push_back(n);
-        end
+        q.push_back(n);
       end
-
       if (e_done) n_rej[e_rej]++;
-      if (e_restart) n_restart++;
+      if (e_restart) begin
+        n_restart++;
+        if (chk_src == TMO_SRC_REVERT) n_revert_repush++;
+      end
       if (e_cancel) n_cancel++;
       if (e_done || e_cancel) chk_on = 0;
+
+      // A rule that acts while a check runs gives it a second tail.
+      if (x_rule && chk_on) begin
+        chk_rule_had  = x_ruled.size() != 0;
+        chk_rule_tail = chk_rule_had ? x_ruled[x_ruled.size()-1].idx : '0;
+        n_rule_in_check++;
+      end
 
       // COUNTER AND STAGE 1
       if (x_beat) begin
@@ -410,8 +407,9 @@ package tmo_in_ref_pkg;
       ev_late = x_late;
       if (x_late) n_late++;
       if (x_moved) n_moved++;
+      if (s.sync && sync_prev && x_beat) n_held_level++;
 
-      // SYNC CHECK
+      // SYNC CHECK: a moving sync starts one, also at the edge where one acts
       if (x_moved) begin
         sc_on   = 1;
         sc_edge = clock_no + 1;
@@ -420,7 +418,8 @@ package tmo_in_ref_pkg;
         sc_on = 0;
       end
 
-      sync_held = !x_beat && (sync_held || s.sync);
+      sync_held = !x_beat && (sync_held || x_event);
+      sync_prev = s.sync && ready;
       load_prev = s.sync_load;
       ready     = 1;
       clock_no++;
