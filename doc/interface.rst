@@ -50,8 +50,10 @@ Stream timing
 * A beat accepted at edge t is on ``m_axis_tx`` after edge t+31, in every
   build, bank and mode. Nothing else appears on ``m_axis_tx``.
 * ``sync`` and ``tx_on`` are sampled with each accepted beat. A sync is taken
-  on its rising edge, so a level held high is one sync. The level before the
-  first edge after reset counts as low. A sync in a clock
+  on its rising edge, so a level held high is one sync. It is recognized only
+  at edges where ``s_axis_tx_tready`` is high, and the level before the first
+  such edge counts as low. Every sync that moves the count restarts a host
+  push that is in check, so a push waits while such syncs keep arriving. A sync in a clock
   without an accepted beat is held and applies to the next beat. The beat
   that a sync applies to gives lane 0 the SYNC_LOAD value.
 * The ready outputs are low in reset and rise in the clock after the
