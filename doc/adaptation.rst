@@ -170,8 +170,8 @@ Code Name       Condition
                 S + 4095, had ``in_gap_s1`` set
 5    OBS_GAP    no observation beat was accepted at an edge from t + 32 to the
                 edge of observation sample 4095
-6    SYNC       a stage-1 beat had ``in_sync_s1`` set while the capture was armed
-                or running
+6    SYNC       a stage-1 beat from the arm up to the beat that carries S + 4095
+                had ``in_sync_s1`` set
 7    GAIN_WR    ``csr_gain_wr`` was high in a clock from the start clock to 32
                 clocks after the stage-1 clock of the beat that carries S + 4095
 8    SHIFT      a beat of the block had ``in_shift_s1`` other than that of the
@@ -336,7 +336,7 @@ reciprocal ``Ginv = 4 Px conj(R0) / |R0|^2`` (S24 with 18 fractional bits per
 component). With ``k = max(0, lead(Re(R0), Im(R0)) - 22)``::
 
     Rn   = R0 >>> k                                    S24 per component
-    Q    = Re(Rn)^2 + Im(Rn)^2                          U47
+    Q    = Re(Rn)^2 + Im(Rn)^2                          U48
     s    = 20 - k
     Nre  = (|Re(Rn)| * Px) << s     or  >> -s when s < 0
     Nim  = (|Im(Rn)| * Px) << s     or  >> -s when s < 0
@@ -364,12 +364,14 @@ Divider
 -------
 
 tmo_div is a restoring divider with a 96-bit numerator N, a 48-bit
-denominator D and a 48-bit quotient. It returns::
+denominator D and a 48-bit quotient. It takes two clocks per quotient bit,
+because the 49-bit trial subtract is split into halves so that no stage holds
+an add wider than 32 bits. It returns::
 
     Q = floor(N / D)        when D != 0 and floor(N / D) < 2^48
     Q = 2^48 - 1, sat = 1   otherwise
 
-The result is ready TMO_ADP_DIV_CLK = 50 clocks after the start. Every caller
+The result is ready TMO_ADP_DIV_CLK = 98 clocks after the start. Every caller
 shifts its operands to get the fractional bits it needs and applies signs
 itself, so the divider sees magnitudes only. tmo_adp instantiates one divider
 and ORs the two clients' requests. The sequencer never starts both, and a
@@ -481,7 +483,7 @@ orders from being amplified into noise. The cross terms use ``Wt^c`` and
 A saturated ``v`` sets the V_SAT flag of the block.
 
 In the LMS, the aligned term ``7m + k`` uses ``v_k`` of sample n - m, kept in
-a four-deep history of whitened vectors, and the cross term ``35 + 4(k-1) +
+a history of the whitened vectors of samples f - 6 to f, and the cross term ``35 + 4(k-1) +
 j`` uses the whitened cross value of order k and lag j of sample n.
 
 LMS
@@ -581,13 +583,19 @@ Push
 
 In continuous mode tmo_lms then requests ``eng_push_bank = 1 - bank(S)``,
 ``eng_push_revert = 0`` and ``eng_push_idx = I``, where ``I = in_count +
-max(SWAP_LEAD, 128)`` is held with the request. The request is held until ``in_eng_push_done``. When the push is accepted
-the engine raises ADP_DONE and arms the next capture with S = I, so the next
-block starts where the new bank does.
+max(SWAP_LEAD, 128)`` is held with the request. The request is held until
+``in_eng_push_done``. When the push is accepted the engine raises ADP_DONE
+and arms the next capture with S = I, so the next block starts where the new
+bank does. A rejection halts the engine with reason PUSH.
 
-When the push is rejected and a count-moving sync was seen since the request
-rose, the engine treats it as a SYNC rejection (below). Any other rejection
-halts the engine with reason PUSH.
+A count-moving sync makes I meaningless, and tmo_in cancels an engine push
+in check without a verdict when one arrives. The engine therefore watches
+``in_ev_sync_moved`` from the clock in which it starts forming I until the
+capture at I is armed. When the pulse comes in that window, the engine drops
+``eng_push_req`` in the next clock, pulses ``eng_flush`` to remove its entry
+if it has already joined the queue, waits until ``in_sync_busy`` is low, and
+pushes the same swap again at a fresh I. No rejection is counted. From the
+arm on, the capture's SYNC rule covers the block.
 
 In single-block mode there is no push. The engine raises ADP_DONE and stops,
 and the host pushes the swap.
@@ -648,7 +656,9 @@ NORM (2), LOCK (3) and PUSH (4).
 A previous set exists once a swap of this run's engine has fired
 (``in_ev_fire`` with source engine). On an ERROR halt in continuous mode with
 a previous set, the engine first pushes a revert swap, ``eng_push_revert =
-1``, to ``1 - bank(S)`` at ``in_count + max(SWAP_LEAD, 128)``. That bank still
+1``, to ``1 - bank(S)``. tmo_in gives a revert push its index itself, the
+count its check starts against plus 66, so ``eng_push_idx`` is not used and
+no stale count can make the revert late. That bank still
 holds the previous set, because the engine writes a bank only after the checks
 of a block pass. ``adp_busy`` stays high until the verdict. A rejected revert
 push sets REV_FAIL. No revert is pushed in the first block of a run or in
@@ -749,9 +759,11 @@ to 4.
 
 The delay estimate of a linear path (noise, gain and phase) is within 0.001
 sample of the truth for both signals, over delays from 0 to 255.5 samples.
-With the amplifier in the loop the estimate also holds the amplifier's own
-delay, -0.020 to -0.055 sample for one carrier and -0.029 to -0.034 for four,
-which the coefficients absorb.
+The 1/32-sample target is measured on such a path. With the amplifier in the
+loop the estimate also holds the amplifier's own group delay, -0.020 to
+-0.055 sample for one carrier and -0.029 to -0.034 for four, which the
+coefficients absorb, so the estimate is not compared with the observation
+delay alone there.
 
 Convergence budget
 ~~~~~~~~~~~~~~~~~~
@@ -847,7 +859,7 @@ Offset Name            Type Reset        Fields
 0x18   POWER_FLOOR     RW   10737        mean power floor in LSB^2 (10737 is -50 dBFS)
 0x1C   PEAK_FRAC       RW   64           7:0 peak fraction, U0.8
 0x20   ALN_CFG         RW   0x3          1:0 REFINE
-0x24   LMS_CFG         RW   0x701        2:0 main passes (0 acts as 1, above 4 as 4),
+0x24   LMS_CFG         RW   0x701        2:0 main passes (0 acts as 1, above 3 as 3),
                                          12:8 LEAK_SHIFT (below 7 acts as 7)
 0x28   STEP_LO         RW   0x0D0B0B0B   4:0, 12:8, 20:16, 28:24 STEP_SHIFT of orders 0 to 3
 0x2C   STEP_HI         RW   0x00161310   4:0, 12:8, 20:16 STEP_SHIFT of orders 4 to 6
@@ -865,9 +877,9 @@ Offset Name            Type Reset        Fields
 0x64   LAST_START_HI   RO   0            high half
 0x68   LAST_SWAP_LO    RO   0            index of the last engine or revert push, low half
 0x6C   LAST_SWAP_HI    RO   0            high half
-0x80   REJ_TXON        RC   0            rejections with reason 1
-...    ...             RC   0            reason r at 0x80 + 4(r - 1)
-0xAC   REJ_WHITEN      RC   0            rejections with reason 12
+0x80   REJ_TXON        WC   0            rejections with reason 1
+...    ...             WC   0            reason r at 0x80 + 4(r - 1)
+0xAC   REJ_WHITEN      WC   0            rejections with reason 12
 ====== =============== ==== ============ =======================================================
 
 The state field uses IDLE 0, ARMED 1, CAPTURE 2, ALIGN 3, PREPASS 4, WHITEN

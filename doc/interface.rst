@@ -210,7 +210,7 @@ host push and engine push in one clock          host first; the engine push is c
 push verdict and a swap firing at one edge      a full queue stays full for that verdict
 sync that moves the count during a push check   host push: the check restarts against the new
                                                 count; engine push: cancelled; revert push:
-                                                index becomes L + 66 and the check restarts
+                                                the check restarts with index C + 66
 sync that moves the count on the beat of a due  no swap fires; the sync rule decides the entry
 swap
 sync that reloads the running count             nothing changes; a due swap fires

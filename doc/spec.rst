@@ -316,7 +316,9 @@ case. A push is rejected, in this order of precedence:
    empty at the start of its check.
 
 Two entries therefore never fall in one beat, and a revert entry is always
-at the head. The engine pushes a revert only when it halts, and then the
+at the head. A revert push carries no index of its own. tmo_in gives it
+``C + 66``, where C is the count its check starts, or restarts, against, so
+it passes LEAD by construction. The engine pushes a revert only when it halts, and then the
 queue holds none of its entries and the host cannot push.
 
 Firing
@@ -358,8 +360,8 @@ push was accepted at e and e < s < e+3:
   its verdict at s+3, so it cannot join the queue already late;
 * an engine push is cancelled without a verdict, since the engine abandons
   its block and withdraws the request when it sees the sync;
-* a revert push takes the index ``L + 66`` and starts its check again at s,
-  so the safety revert still happens.
+* a revert push starts its check again at s with a new index, so the safety
+  revert still happens.
 
 A sync at the accept edge itself is part of the count that the push is
 checked against, and one at the verdict edge leaves the verdict alone.

@@ -132,9 +132,8 @@ flush_far     a backward sync strands a host entry far ahead, a push near the   
               the second fires at the flush edge
 order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a backward      S2
               sync to L that drops B at t+3; a push at L + 100 accepted at
-              t+1, t+2 or t+3 is refused ORDER against A, the tail that the
-              rule leaves, and one accepted at t passes, because the rule
-              acts at its verdict edge
+              t, t+1, t+2 or t+3 is refused ORDER against A, the tail that
+              the rule leaves, also when the rule acts at its verdict edge
 sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and        S4
               COUNT_HI), two pulses before one beat take the SYNC_LOAD value
               of the beat, a held pulse and a beat pulse apply once, a level
@@ -147,8 +146,8 @@ shadow_write  host write to the shadow bank while a swap to it is pending       
               accepted 18 to 23 edges after the swap (refused up to 20),
               writes to the active bank refused
 sat_bfg       full-scale peaks at shift 15 saturate the powers and count in        --
-              SAT_BFG, no count at shift 0, ``|x|^6`` alone at shift 15, clears in
-              mid-traffic, random shifts
+              SAT_BFG, no count at shift 0, the sixth power alone at shift
+              15, clears in mid-traffic, random shifts
 worst_sum     every coefficient and basis at the extreme of the real part          S5
               gives I at positive full scale (and negative for the opposite
               signs, and for the opposite corner), never a wrap of the tree

@@ -62,7 +62,7 @@ localparam integer TMO_ADP_GINV_FRAC     = 18;
 localparam integer TMO_ADP_DIV_NUM_W     = 96;
 localparam integer TMO_ADP_DIV_DEN_W     = 48;
 localparam integer TMO_ADP_DIV_QUO_W     = 48;
-localparam integer TMO_ADP_DIV_CLK       = 50;    // start to result
+localparam integer TMO_ADP_DIV_CLK       = 98;    // start to result
 
 // PRE-PASS
 localparam integer TMO_ADP_MOMENTS       = 28;    // order pairs j <= k of the 7 x 7 matrix
@@ -92,7 +92,7 @@ localparam integer TMO_ADP_STEP_BASE     = 6;     // update shift = STEP_SHIFT -
 localparam integer TMO_ADP_UPD_DLY       = 2;     // samples between an update and its use
 localparam integer TMO_ADP_CLK_PER_SMP   = 8;
 localparam integer TMO_ADP_MACS          = 16;
-localparam integer TMO_ADP_PASSES_MAX    = 4;
+localparam integer TMO_ADP_PASSES_MAX    = 3;
 localparam integer TMO_ADP_MAP_SHR       = 14;    // write-back shift is 14 + g_k
 localparam integer TMO_ADP_DC_W          = 50;
 
