@@ -130,7 +130,7 @@ flush_far     a backward sync strands a host entry far ahead, a push near the   
               head take effect and removes the next one, and FLUSH accepted
               at the edge where the head fires lets both take effect, since
               the second fires at the flush edge
-order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a backward      S2
+order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a backward     S2
               sync to L that drops B at t+3; a push at L + 100 accepted at
               t, t+1, t+2 or t+3 is refused ORDER against A, the tail that
               the rule leaves, also when the rule acts at its verdict edge
