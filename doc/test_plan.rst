@@ -130,10 +130,11 @@ flush_far     a backward sync strands a host entry far ahead, a push near the   
               head take effect and removes the next one, and FLUSH accepted
               at the edge where the head fires lets both take effect, since
               the second fires at the flush edge
-order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a backward     S2
-              sync to L that drops B at t+3; a push at L + 100 accepted at
-              t, t+1, t+2 or t+3 is refused ORDER against A, the tail that
-              the rule leaves, also when the rule acts at its verdict edge
+order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a                S2
+              backward sync to L that drops B at t+3; a push at L + 100
+              accepted at t, t+1, t+2 or t+3 is refused ORDER against A, the
+              tail that the rule leaves, also when the rule acts at its
+              verdict edge
 sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and        S4
               COUNT_HI), two pulses before one beat take the SYNC_LOAD value
               of the beat, a held pulse and a beat pulse apply once, a level
