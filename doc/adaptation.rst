@@ -92,7 +92,9 @@ Arming loads the start index S (64 bits) and compares it with C, the value
 of ``in_count`` in the clock of the arm pulse. When ``d(S, C) < 0`` (the
 distance of ``doc/spec.rst``) the start is already behind, and the run ends
 with CAP_ERROR. The comparison may take a few clocks. A match in that time
-is only possible when S is ahead, so the outcome does not depend on it.
+is only possible when S is ahead, so the outcome does not depend on it. A
+start found behind gives CAP_ERROR alone, even when a validity condition is
+seen while it is compared.
 
 The capture waits for the beat in stage 1 that carries S, that is a valid
 beat with ``in_idx_s1 = S`` (S is lane 0) or ``in_idx_s1 = S - 1`` (S is lane
@@ -527,7 +529,9 @@ of 8 clocks, one frame per sample. In frame f:
 * clocks 0 to 2 multiply ``v(f)`` by ``A`` for the prediction of sample f
 * clocks 3 to 5 multiply ``conj(v(f-2))`` by ``e(f-2)`` and update ``a``
 * clocks 6 and 7 form the whitened values of sample f + 2 (21 aligned and 12
-  cross real-by-complex products).
+  cross real-by-complex products, the diagonal of Wt being a shift). A
+  complex multiplier forms two real-by-complex products in a clock, so the
+  33 products fit the 32 multiplier slots of the two clocks twice over.
 
 The adder tree, the rounding and ``e(f)`` settle in the rest of frame f and in
 frame f + 1, so every register path holds at most one multiply or one
