@@ -531,7 +531,7 @@ of 8 clocks, one frame per sample. In frame f:
 * clocks 6 and 7 form the whitened values of sample f + 2 (21 aligned and 12
   cross real-by-complex products, the diagonal of Wt being a shift). A
   complex multiplier forms two real-by-complex products in a clock, so the
-  33 products fit the 32 multiplier slots of the two clocks twice over.
+  two clocks offer 64 slots for the 33 products.
 
 The adder tree, the rounding and ``e(f)`` settle in the rest of frame f and in
 frame f + 1, so every register path holds at most one multiply or one
