@@ -28,7 +28,8 @@ First review
      - A push must be at least two samples after the tail entry. The next
        entry is at the head in the clock after a pop. A checker asserts that
        the head is never behind the next sample.
-     - TBD
+     - push_order, swap_wrap (``make test_tb``), test_unit_in, checker
+       ``tmo_in_chk`` (order, head never behind)
    * - R2
      - A sync that moves the count strands queue entries and an armed
        capture, and the engine waits for an index it has passed.
@@ -37,14 +38,17 @@ First review
        ahead of the loaded value, all four compared together. An armed or
        running capture is abandoned with a reason code. A sync that reloads
        the running count changes nothing.
-     - TBD (queue part); capture part not built yet
+     - sync_jump, sync_reload (``make test_tb``), test_unit_in; capture part
+       in test_unit_cap (sync while armed and running), not yet at the top
+       level
    * - R3
      - A bypass toggle or a one-clock transmit gap inside a capture block is
        accepted and corrupts the LMS update.
      - high
      - The capture word carries the bypass tag and tmo_in flags gaps. Either
        rejects the block with a reason code.
-     - not built yet
+     - test_unit_cap (bypass toggled, one-clock gap), not yet at the top
+       level
    * - R4
      - An all-zero or very weak block reaches the gain estimate as 0/0 and
        gives a false halt.
@@ -71,13 +75,14 @@ First review
        headroom). tmo_out widens to 17 bits at input scale, applies the gain
        and saturates once. An 18-bit tmo_cnv output was not taken because the
        requirements fix it at 16 bits.
-     - TBD
+     - nmse_r6 (``make nmse``), sat_cnt (``make test_tb``)
    * - R7
      - Adjacent orders correlate at 0.94 to 0.98 for OFDM, so plain LMS
        leaves the weak directions unconverged after 20 blocks.
      - high
-     - The pre-pass accumulates 13 envelope moments, the order-moment matrix
-       is factored LDL^T, and the LMS adapts in the whitened basis.
+     - The pre-pass accumulates the order-moment matrix, which is factored
+       LDL^T, and the LMS adapts in the whitened basis. The plan's 13
+       envelope moments were replaced by the full matrix (A1 below).
      - not built yet
    * - R8
      - tmo_cnv alone is far above the 40,000 cells at which layout may take
@@ -86,7 +91,7 @@ First review
      - tmo_cnv is built from term slices and tmo_bfg from lane modules, so
        layout can take one slice and one lane. The whole design is
        synthesized and timed.
-     - TBD
+     - ``make synth`` (whole design); layout not run
 
 Second reading
 --------------
@@ -108,27 +113,30 @@ Second reading
      - A count-moving sync drops every engine entry, since the engine
        restarts its block anyway. SWAP_CTRL.FLUSH removes the host's
        entries.
-     - TBD (host part); engine part not built yet
+     - flush_far (``make test_tb``), test_unit_in; engine part in the
+       queue's unit tests, not yet at the top level
    * - S2
      - A push whose distance check is running when a sync moves the count
        passes against the old count and enters already late. Firing needs
        equality, so it blocks the queue until the counter wraps.
      - high
      - A count-moving sync restarts any push check against the new count.
-     - TBD
+     - sync_in_check (``make test_tb``), nmse_sync (``make nmse``),
+       test_unit_in
    * - S3
      - Clearing the adaptation enable after a halt flushes the revert swap,
        so the set that broke the error bound stays on air.
      - high
      - A revert entry survives the flush. A sync that would make it late
        moves it to the new count plus the minimum lead.
-     - not built yet (queue rule built, engine not)
+     - test_unit_in (revert entry kept by a flush and moved by a sync);
+       engine not yet at the top level
    * - S4
      - A sync pulse in a clock without a beat is lost, and every later index
        is wrong with no status.
      - medium
      - A sync without a beat is held and applied to the next accepted beat.
-     - TBD
+     - sync_gap (``make test_tb``), nmse_sync (``make nmse``)
    * - S5
      - With 18-bit basis values and coefficients, 32 extreme products wrap
        the 40-bit sum to near zero, so a full-scale output comes out small
@@ -137,11 +145,185 @@ Second reading
      - Ten LSBs of each of the three products are dropped at the multiply
        stage, so the worst sum of 47 terms, below 2^31, fits a 32-bit tree
        and no add is wider than 32 bits.
-     - TBD
+     - worst_sum (``make test_tb``), checker ``tmo_cnv_slice_chk``
    * - S6
      - An output gain change inside a capture block makes the observation
        look like amplifier error, so the engine halts a good set.
      - medium
      - A write to OUT_GAIN while a block's samples are in the pipeline
        rejects the block with its own reason code.
-     - not built yet
+     - test_unit_cap (OUT_GAIN write inside the block), not yet at the top
+       level
+
+Specification review
+--------------------
+
+The written specification of the transmit path was read against the
+requirements by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A host entry queued ahead of a revert entry survives a sync that
+       moves the revert to L + 64, so the revert sits behind the count and
+       the queue jams.
+     - high
+     - A revert push is accepted only into an empty queue, so a revert entry
+       is always at the head. Host entries within 66 of L are dropped when a
+       revert moves.
+     - test_unit_in
+   * - T2
+     - A revert push in check is rejected LEAD by a sync, or cancelled by an
+       abort, one clock before it would have survived as an entry.
+     - high
+     - A revert push restarts with a new index on a sync and survives an
+       abort. tmo_in gives it its index, C + 66.
+     - test_unit_in
+   * - T3
+     - The recombination and tree adds are 37 to 40 bits wide, against the
+       one-32-bit-add rule.
+     - high
+     - Ten LSBs of each product are dropped at the multiply stage and the
+       tree is 32 bits wide.
+     - worst_sum (``make test_tb``), ``make synth``
+   * - T4
+     - A sync held high over several beats reloads the count on each of them
+       and keeps restarting checks.
+     - medium
+     - sync is taken on its rising edge.
+     - sync_gap (``make test_tb``), nmse_sync (``make nmse``)
+   * - T5
+     - Fires, verdicts and flushes at the edge that ends a sync check have
+       no defined outcome.
+     - low
+     - The rule acts on the entries held before that edge, an entry joining
+       then stays, and SWAP_LATE is set for an entry that the rule drops.
+     - sync_jump, order_rule (``make test_tb``), test_unit_in
+   * - T6
+     - The timing of a host push that waits for an engine push in check is
+       undefined.
+     - low
+     - The engine stays busy while its push is in check, and host pushes are
+       refused while it is busy.
+     - test_unit_csr (BUSY refusal)
+   * - T7
+     - The counter type RC means clear-on-read to a register model.
+     - low
+     - The type is WC, cleared by any write.
+     - regs (``make test_tb``)
+   * - T8
+     - The clock at which a read samples its register is open.
+     - low
+     - A read returns the value held in the clock after its accept edge,
+       and live status may lag its events by two clocks.
+     - rw_same, random (``make test_tb``)
+   * - T9
+     - The NMSE target has no signal level, and at 20 dB back-off the
+       2-LSB rounding alone exceeds -65 dB.
+     - low
+     - The target is measured with peaks at -1 dBFS and the floor is stated.
+     - ``make nmse``
+   * - T10
+     - A SHIFT change can give the cross terms either the old or the new
+       shift.
+     - low
+     - The power history keeps the shift of each sample's own beat.
+     - bypass (``make test_tb``), nmse_sat (``make nmse``)
+
+Adaptation review
+-----------------
+
+The adaptation specification was reviewed the same way, and its bit-true
+model was run in a closed loop before any RTL of the engine existed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Orders 5 and 6 come from the coarse R4 of the power tree, so a matrix
+       rebuilt from 13 moments is indefinite and every block is rejected
+       with WHITEN.
+     - high
+     - The pre-pass accumulates all 28 order-pair sums, a Gram matrix.
+     - test_adp_model (``make model-test``); RTL not yet at the top level
+   * - A2
+     - A push index formed from a count two clocks old is stale after a
+       sync, so a revert is rejected or parked far ahead.
+     - high
+     - tmo_in gives a revert its own index. The engine restarts its push on
+       a sync seen from the forming of its index until the arm.
+     - test_unit_in (revert index); engine part not yet run
+   * - A3
+     - An engine push cancelled by a sync gets no verdict, and an engine
+       that waits for one hangs.
+     - high
+     - The engine drops its request on the sync and pushes again.
+     - not yet run
+   * - A4
+     - A sync between an accepted engine push and the arm of the next
+       capture drops the entry unseen, and the engine captures on the wrong
+       bank.
+     - high
+     - The engine watches for a sync until the capture is armed.
+     - not yet run
+   * - A5
+     - A restoring divider with one quotient bit a clock needs a 49-bit
+       subtract in one stage.
+     - high
+     - Two clocks a bit, the subtract split in halves, 98 clocks a division.
+     - not yet run
+   * - A6
+     - With an amplifier with memory in the loop, the delay estimate holds
+       the amplifier's group delay and misses 1/32 sample.
+     - medium
+     - The target is measured on a linear observation path.
+     - ``make delay`` (not in CI yet)
+   * - A7
+     - Four main passes exceed 150,000 clocks per block.
+     - low
+     - At most three passes.
+     - not yet run
+   * - A8
+     - The whitening needs 33 products in 32 multiplier slots.
+     - low
+     - A complex multiplier forms two real-by-complex products a clock.
+     - not yet run
+   * - A9
+     - A four-deep history of whitened vectors cannot serve taps 3 and 4 of
+       the update.
+     - low
+     - The history holds samples f - 6 to f.
+     - not yet run
+   * - A10
+     - The gain estimate's Q can reach 2^47 and wrap in 47 bits.
+     - low
+     - Q is U48.
+     - not yet run
+   * - A11
+     - The rejection counters were typed RC.
+     - low
+     - WC.
+     - not yet run
+   * - A12
+     - The scope of the SYNC rejection after the last beat is open.
+     - low
+     - Beats from the arm up to the one that carries S + 4095.
+     - test_unit_cap
+   * - A13
+     - CAP_ERROR and a SYNC rejection can both fire for one start.
+     - low
+     - CAP_ERROR alone.
+     - test_unit_cap
