@@ -1,0 +1,19 @@
++incdir+../../../rtl/include
+../../../rtl/tmo_aln_q8.v
+../../../rtl/tmo_aln_lag.v
+../../../rtl/tmo_aln_coarse.v
+../../../rtl/tmo_aln_sq.v
+../../../rtl/tmo_aln_wmul.v
+../../../rtl/tmo_aln_far_sum.v
+../../../rtl/tmo_aln_farrow.v
+../../../rtl/tmo_aln_pow8.v
+../../../rtl/tmo_aln_acc.v
+../../../rtl/tmo_aln_corr3.v
+../../../rtl/tmo_aln_err.v
+../../../rtl/tmo_aln_fine.v
+../../../rtl/tmo_aln_gain.v
+../../../rtl/tmo_aln.v
+../../../rtl/tmo_div.v
+../../checkers/tmo_aln_chk.sv
+../../checkers/tmo_div_chk.sv
+tb_tmo_aln.sv

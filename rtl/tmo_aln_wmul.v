@@ -1,0 +1,161 @@
+// Unsigned 48 x 32 product from one 16 x 16 multiplier, for the checks done once a pass.
+module tmo_aln_wmul (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        aln_clear,
+    input  wire        wmul_start,
+    input  wire [47:0] wmul_a,
+    input  wire [31:0] wmul_b,
+    output wire        wmul_done,
+    output wire [79:0] wmul_prod
+);
+
+  localparam integer DIG_W = 16;
+  localparam integer A_DIGS = 3;
+  localparam integer B_DIGS = 2;
+  localparam integer P_DIGS = A_DIGS + B_DIGS;
+  localparam integer ACC_W = DIG_W + 2;  // four digit adds before the carries are passed on
+  localparam integer PP_W = 2 * DIG_W;
+  localparam integer STEP_W = 4;
+  localparam integer POS_W = 3;
+  localparam integer PRODUCTS_N = A_DIGS * B_DIGS;
+  localparam integer NORM_FIRST_N = PRODUCTS_N + 1;  // clock of the first carry pass
+  localparam integer NORM_LAST_N = NORM_FIRST_N + P_DIGS - 2;
+  localparam [STEP_W-1:0] PRODUCTS = PRODUCTS_N[STEP_W-1:0];
+  localparam [STEP_W-1:0] NORM_FIRST = NORM_FIRST_N[STEP_W-1:0];
+  localparam [STEP_W-1:0] NORM_LAST = NORM_LAST_N[STEP_W-1:0];
+  localparam [STEP_W-1:0] ONE_STEP = 1;
+
+  // CONTROL
+  reg              run;
+  reg [STEP_W-1:0] step;
+  reg              pp_valid;
+  reg              done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run      <= 1'b0;
+      step     <= {STEP_W{1'b0}};
+      pp_valid <= 1'b0;
+      done     <= 1'b0;
+    end else if (aln_clear) begin
+      run      <= 1'b0;
+      step     <= {STEP_W{1'b0}};
+      pp_valid <= 1'b0;
+      done     <= 1'b0;
+    end else begin
+      done     <= run && step == NORM_LAST;
+      pp_valid <= run && step < PRODUCTS;
+      if (wmul_start) begin
+        run  <= 1'b1;
+        step <= {STEP_W{1'b0}};
+      end else if (run) begin
+        run  <= step != NORM_LAST;
+        step <= step + ONE_STEP;
+      end
+    end
+  end
+
+  // OPERANDS
+  reg [A_DIGS*DIG_W-1:0] a_reg;
+  reg [B_DIGS*DIG_W-1:0] b_reg;
+
+  always @(posedge clk) begin
+    if (wmul_start) begin
+      a_reg <= wmul_a;
+      b_reg <= wmul_b;
+    end
+  end
+
+  // PRODUCT ORDER
+  // Digit pairs (a, b) in the order (0,0) (1,0) (0,1) (2,0) (1,1) (2,1).
+  reg [1:0] a_sel;
+  reg       b_sel;
+
+  always @* begin
+    case (step)
+      4'd0: begin
+        a_sel = 2'd0;
+        b_sel = 1'b0;
+      end
+      4'd1: begin
+        a_sel = 2'd1;
+        b_sel = 1'b0;
+      end
+      4'd2: begin
+        a_sel = 2'd0;
+        b_sel = 1'b1;
+      end
+      4'd3: begin
+        a_sel = 2'd2;
+        b_sel = 1'b0;
+      end
+      4'd4: begin
+        a_sel = 2'd1;
+        b_sel = 1'b1;
+      end
+      default: begin
+        a_sel = 2'd2;
+        b_sel = 1'b1;
+      end
+    endcase
+  end
+
+  wire [DIG_W-1:0] a_digit = (a_sel == 2'd0) ? a_reg[0+:DIG_W] :
+                             (a_sel == 2'd1) ? a_reg[DIG_W+:DIG_W] : a_reg[2*DIG_W+:DIG_W];
+  wire [DIG_W-1:0] b_digit = b_sel ? b_reg[DIG_W+:DIG_W] : b_reg[0+:DIG_W];
+
+  // PARTIAL PRODUCT
+  reg [PP_W-1:0] pp;
+  reg [POS_W-1:0] pp_pos;
+
+  always @(posedge clk) begin
+    pp     <= a_digit * b_digit;
+    pp_pos <= {1'b0, a_sel} + {2'b00, b_sel};
+  end
+
+  // DIGIT ACCUMULATORS
+  // Each partial product adds its low half to digit pos and its high half to
+  // digit pos + 1. The carries then ripple up one digit a clock.
+  reg [P_DIGS*ACC_W-1:0] digits;
+
+  wire norm = run && step >= NORM_FIRST && step <= NORM_LAST;
+  wire [STEP_W-1:0] norm_from = step - NORM_FIRST;
+
+  genvar dig;
+  generate
+    for (dig = 0; dig < P_DIGS; dig = dig + 1) begin : g_digit
+      wire [ACC_W-1:0] value = digits[dig*ACC_W+:ACC_W];
+      wire take_lo = pp_valid && pp_pos == dig;
+      wire take_hi = pp_valid && pp_pos + 1 == dig;
+      wire [ACC_W-1:0] add_pp = take_lo ? {2'b00, pp[DIG_W-1:0]} :
+                                take_hi ? {2'b00, pp[PP_W-1:DIG_W]} : {ACC_W{1'b0}};
+      wire give = norm && norm_from == dig;
+      wire [ACC_W-1:0] kept = give ? {2'b00, value[DIG_W-1:0]} : value;
+      wire [ACC_W-1:0] carry_in;  // never in the same clock as a partial product
+
+      if (dig == 0) begin : g_first
+        assign carry_in = {ACC_W{1'b0}};
+      end else begin : g_rest
+        wire [ACC_W-DIG_W-1:0] below = digits[dig*ACC_W-1-:ACC_W-DIG_W];
+        wire take_carry = norm && norm_from + 1 == dig;
+        assign carry_in = take_carry ? {{(ACC_W - 2) {1'b0}}, below} : {ACC_W{1'b0}};
+      end
+
+      always @(posedge clk) begin
+        if (wmul_start) begin
+          digits[dig*ACC_W+:ACC_W] <= {ACC_W{1'b0}};
+        end else begin
+          digits[dig*ACC_W+:ACC_W] <= kept + (add_pp | carry_in);
+        end
+      end
+
+      assign wmul_prod[dig*DIG_W+:DIG_W] = value[DIG_W-1:0];
+    end
+  endgenerate
+
+  wire unused_top = ^digits[P_DIGS*ACC_W-1-:2];
+
+  assign wmul_done = done;
+
+endmodule
