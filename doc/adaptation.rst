@@ -815,28 +815,29 @@ cross terms (-55.7 dB and -47.6 dB) and an update delay of 4 samples
 Clocks per block
 ----------------
 
-With REFINE = 3, one main pass and 47 terms:
+With REFINE = 3, one main pass, 47 terms and 98 clocks a division. The
+alignment rows are those measured on tmo_aln in its unit testbench.
 
 ========================== ===================================== ==========
 Phase                      Work                                  Clocks
 ========================== ===================================== ==========
 Capture                    2,049 beats and the 32-clock loop     2,082
-Coarse                     17 rounds x (31 + 2,048 + 8)          35,479
-Fine                       2,048 + 16, one division              2,114
-Refinement                 3 x (Horner 20 + 2,064 + one div.)    6,402
-Gain                       2,064 + two divisions                 2,164
-Pre-pass                   2 x 3,076 + 40, one division          6,242
-Whitening                  24 divisions, 200 wide products       2,000
+Coarse                     17 rounds x (31 + 2,048 + 8)          35,485
+Fine                       2,048 + 16, peak test, one division   2,217
+Refinement                 3 x (Horner 20 + 2,064 + one div.)    6,600
+Gain                       2,064 + two divisions                 2,319
+Pre-pass                   2 x 3,076 + 40, one division          6,290
+Whitening                  24 divisions, 200 wide products       2,600
 Main pass                  8 x 3,076 + 40                        24,648
 Write-back                 47 reads, mapping, 47 writes          400
 Push                       verdict                               5
-Total                                                            81,536
+Total                                                            82,646
 ========================== ===================================== ==========
 
-That is 166 us at 491.52 MHz, well under the 150,000 clocks that a block with
-one main pass may take. Each further main pass adds 24,648 clocks, so three
-passes still fit (130,832) and four do not (155,480). Waiting for the start
-index is not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
+That is 168 us at 491.52 MHz, well under the 150,000 clocks that a block with
+one main pass may take. Each further main pass adds 24,648 clocks, so the
+three passes that LMS_CFG allows take 131,942. Waiting for the start index is
+not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
 
 Registers
 ---------
