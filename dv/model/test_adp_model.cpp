@@ -87,6 +87,7 @@ const int64_t kGain[][8] = {
     {5, 3, 1000, 0, 34, 154202352, -92521411, 1},
     {0, 0, 100, 0, 0, 0, 0, 1},
     {-2000000000000ll, 100, 4000000000000ll, 18, 58207668066025ll, -2097151, 0, 0},
+    {-8388608, -8388608, 100000000, 0, 140737488355328ll, -6250000, 6250000, 0},
 };
 const int64_t kWQ[] = {23, 22, 22};
 const int64_t kWM[] = {
@@ -144,8 +145,20 @@ const int kQ8[][3] = {
 
 // INPUTS OF THE HAND CASES
 constexpr uint32_t kHandShift = 0xB98542;  // s1..s6 = 2, 4, 5, 8, 9, 11
-const std::array<int64_t, kMoments> kMom3 = {{0, 0, 41234567890123ll, 30123456789012ll, 25123456789012ll,
-                                              22012345678901ll, 19876543210987ll, 0, 0, 0, 0, 0, 0}};
+// order-pair sums m_jk of orders 1 to 3, j <= k
+const int64_t kPair3[3][3] = {{41234567890123ll, 30123456789012ll, 25123456789024ll},
+                              {0, 25123456789012ll, 22012345678901ll},
+                              {0, 0, 19876543210987ll}};
+const int64_t kPair33Indefinite = 19280246914657ll;  // m_33 that leaves D_2 <= 0
+
+PairSums hand_pairs(int64_t m33) {
+  PairSums m{};
+  for (int j = 0; j < 3; ++j) {
+    for (int k = j; k < 3; ++k) m[1 + j][1 + k] = kPair3[j][k];
+  }
+  m[3][3] = m33;
+  return m;
+}
 
 Cplx cx(int64_t re, int64_t im) {
   Cplx c;
@@ -224,7 +237,7 @@ void test_gain() {
 }
 
 void test_whiten() {
-  const Whitener w = whiten(kMom3, kHandShift, 1, 3);
+  const Whitener w = whiten(hand_pairs(kPair3[2][2]), 1, 3);
   CHECK_EQ(w.reject, 0);
   CHECK_EQ(w.divisions, 3);
   for (int a = 0; a < 3; ++a) CHECK_EQ(w.q[a], kWQ[a]);
@@ -247,11 +260,21 @@ void test_whiten() {
   }
   for (int a = 0; a < 3; ++a) CHECK_EQ(w.g[a], kWG[a]);
 
+  // only the upper triangle is read
+  PairSums lower = hand_pairs(kPair3[2][2]);
+  lower[2][1] = 1;
+  lower[3][1] = -5;
+  CHECK_EQ(whiten(lower, 1, 3).d[2], kWD[2]);
+
   // a zero power of one order is not positive definite
-  std::array<int64_t, kMoments> bad = kMom3;
-  bad[6] = 0;
-  const Whitener z = whiten(bad, kHandShift, 1, 3);
+  const Whitener z = whiten(hand_pairs(0), 1, 3);
   CHECK_EQ(z.reject, 1);
+
+  // nor is a matrix whose last pivot goes negative
+  const Whitener neg = whiten(hand_pairs(kPair33Indefinite), 1, 3);
+  CHECK_EQ(neg.reject, 1);
+  CHECK_EQ(neg.fail, 2);
+  CHECK_EQ(neg.divisions, 3);
 }
 
 void test_lms_steps() {
@@ -287,7 +310,7 @@ void test_candidate() {
     for (int j = 0; j <= k; ++j) wa.wt[k][j] = (k == j) ? 65536 : ((k * 7919 + j * 104729) % 60001) - 30000;
     wa.g[k] = g7[k];
   }
-  const Whitener wc = whiten(kMom3, kHandShift, 1, 3);
+  const Whitener wc = whiten(hand_pairs(kPair3[2][2]), 1, 3);
   std::array<Cplx, kTermsMax> a{};
   Bank bank{};
   for (int i = 0; i < kTermsMax; ++i) {
@@ -318,6 +341,19 @@ void test_candidate() {
 
 void test_block_error() {
   for (const auto &row : kBlkErr) CHECK_EQ(block_error(row[0], row[1], nullptr), row[2]);
+}
+
+// Main passes: 0 acts as 1, above 3 as 3. The field reads back as written.
+void test_passes() {
+  const int expect[8] = {1, 1, 2, 3, 3, 3, 3, 3};
+  for (uint32_t p = 0; p < 8; ++p) {
+    AdpRegs r;
+    r.lms_cfg = 0x700u | p;
+    const BlockSettings s = block_settings(r);
+    CHECK_EQ(s.lms.passes, int(p));
+    CHECK_EQ(passes_of(s.lms), expect[p]);
+  }
+  CHECK_EQ(kPassesMax, 3);
 }
 
 // The recursion against a second form of the update delay: a queue of pending
@@ -542,7 +578,13 @@ void test_capture() {
   CHECK_EQ(run_capture(5100, kRejTxGap, 2048, nullptr, nullptr), 0);
   CHECK_EQ(run_capture(5100, kRejShift, 2048, nullptr, nullptr), 0);
   CHECK_EQ(run_capture(5100, kRejTxon, 2048, nullptr, nullptr), 0);
-  CHECK_EQ(run_capture(5100, kRejSync, 2060, nullptr, nullptr), kRejSync);
+
+  // SYNC up to the beat that carries S + 4095, and not after it
+  CHECK_EQ(run_capture(5100, kRejSync, 2047, nullptr, nullptr), kRejSync);
+  CHECK_EQ(run_capture(5100, kRejSync, 2048, nullptr, nullptr), 0);
+  CHECK_EQ(run_capture(5100, kRejSync, 2060, nullptr, nullptr), 0);
+  CHECK_EQ(run_capture(5101, kRejSync, 2048, nullptr, nullptr), kRejSync);
+  CHECK_EQ(run_capture(5101, kRejSync, 2049, nullptr, nullptr), 0);
   CHECK_EQ(run_capture(5100, kRejObsGap, 2047 + 32, nullptr, nullptr), kRejObsGap);
   CHECK_EQ(run_capture(5100, kRejObsGap, 31, nullptr, nullptr), 0);
 
@@ -566,6 +608,21 @@ void test_capture() {
     beat.sync = true;
     CHECK_EQ(b.clock(beat, true, false, 0), Capture::kReject);
     CHECK_EQ(b.cap.reason(), kRejSync);
+  }
+
+  // a sync on the start beat gives the lowest code of its clock
+  for (int fault = 0; fault < 3; ++fault) {
+    CapBench b;
+    b.cap.arm(5100, b.count);
+    for (int k = 0; k < 20; ++k) b.clock(b.beat(), true, false, 0);
+    b.count = 5100;  // the sync loads S
+    StageBeat beat = b.beat();
+    beat.sync = true;
+    if (fault == 1) beat.txon[1] = false;
+    if (fault == 2) beat.byp[0] = true;
+    const int expect[3] = {kRejSync, kRejTxon, kRejBypass};
+    CHECK_EQ(b.clock(beat, true, fault == 0, 0), Capture::kReject);
+    CHECK_EQ(b.cap.reason(), expect[fault]);
   }
 }
 
@@ -682,22 +739,33 @@ void test_block_outcomes() {
   static BlockRecord rec;
   rec.settings = block_settings(AdpRegs{});
 
-  // The 13-moment matrix of the datapath basis is not positive definite for
-  // this block, because orders 5 and 6 come from the coarse R4 of the power
-  // tree. The full matrix of every pair of orders is.
+  // a block through the whole chain
   make_block(rec.cap, tones, tones, 600.0, 12.5, g, kHandShift);
-  rec.settings.full_gram = false;
-  compute_block(rec, true);
-  CHECK_EQ(rec.reason, kRejWhiten);
-  CHECK_EQ(rec.wa.fail, 2);
-  rec.settings.full_gram = true;
   compute_block(rec, true);
   CHECK_EQ(rec.reason, 0);
   CHECK_EQ(rec.halt, 0);
   CHECK_EQ(rec.wa.divisions, 21);
   CHECK_EQ(rec.wc.divisions, 3);
   CHECK(rec.pre.blk_err < 0x1000u);
-  for (int k = 0; k < kOrdersAll; ++k) CHECK_EQ(rec.pre.gram[k][k], rec.pre.mom[2 * k]);
+
+  // the 28 sums against a direct sum over U of the one-lane basis
+  {
+    const std::vector<std::array<Cplx, kTermsMax>> basis = basis_stream(rec.stream.x, rec.cap.shift, true);
+    int same = 0;
+    int pairs = 0;
+    for (int j = 0; j < kOrdersAll; ++j) {
+      for (int k = j; k < kOrdersAll; ++k) {
+        i128 sum = 0;
+        for (int n = kWarm; n < kStreamLen; ++n) {
+          sum += i128(basis[n][j].re) * basis[n][k].re + i128(basis[n][j].im) * basis[n][k].im;
+        }
+        same += sum == rec.pre.m[j][k] && rec.pre.m[k][j] == rec.pre.m[j][k] && fits(sum, 50);
+        ++pairs;
+      }
+    }
+    CHECK_EQ(pairs, kPairs);
+    CHECK_EQ(same, kPairs);
+  }
 
   // WHITEN: the upper orders vanish at this level with no shift
   make_block(rec.cap, tones, tones, 40.0, 12.5, g, 0);
@@ -731,18 +799,19 @@ struct LoopBench {
   uint64_t pending_obs = 0;
   bool pending_valid = false;
   double noise = 0.0;  // observation noise, RMS per component
+  double level = 600.0;
+  bool sync = false;   // sync level at the next edge
   std::mt19937 rng{9};
 
   LoopBench(bool cross) {
     m.init(cross, true);
     m.set_adp_built(true);
-    m.adp().set_full_gram(true);
     count_after.push_back(0);
   }
 
   Cplx input(uint64_t n) {
     while (x.size() <= n) {
-      const std::complex<double> v = 600.0 * tones.at(double(x.size()));
+      const std::complex<double> v = level * tones.at(double(x.size()));
       x.push_back(cx(r16(v.real()), r16(v.imag())));
     }
     return x[n];
@@ -762,7 +831,7 @@ struct LoopBench {
   void edge() {
     const uint64_t n = m.count();
     const uint64_t data = pack_lane(input(n), input(n + 1));
-    m.edge(true, data, false, true, pending_valid, pending_obs);
+    m.edge(true, data, sync, true, pending_valid, pending_obs);
     count_after.push_back(m.count());
     // observation of the beat presented after this edge, sampled at the next one
     uint64_t out = 0;
@@ -833,9 +902,7 @@ void test_engine_single() {
   // the engine's block against the arithmetic run on the bench's own copy
   const BlockRecord &rec = b.m.adp().last_block();
   static BlockRecord mine;
-  AdpRegs regs;
-  regs.full_gram = true;
-  mine.settings = block_settings(regs);
+  mine.settings = block_settings(AdpRegs{});
   mine.cap.start = start;
   mine.cap.bank = 0;
   mine.cap.shift = kHandShift;
@@ -987,11 +1054,10 @@ void test_engine_follow() {
   CHECK_EQ(b.m.adp().step_error(), 1);
 }
 
-// The specified whitening in the engine: the block is counted as WHITEN
+// A block whose upper orders vanish, with no shift, is counted as WHITEN
 void test_engine_whiten() {
   static LoopBench b(true);
-  b.m.adp().set_full_gram(false);
-  b.write(kRegShift, kHandShift);
+  b.level = 40.0;
   for (int k = 0; k < 40; ++k) b.edge();
   b.write(kRegAdpBase + kAdpCapStartLo, 1000);
   b.edge();
@@ -1024,17 +1090,20 @@ void test_engine_halts() {
     b.noise = 1000.0;
     bool revert_seen = false;
     uint64_t revert_idx = 0;
+    uint64_t revert_edge = 0;
     for (int k = 0; k < 400000 && b.m.adp().state() != kAdpHalted; ++k) {
       b.edge();
       const Ingress &in = b.m.ingress();
       if (in.push_busy() && in.check().entry.src == kSrcRevert) {
         revert_seen = true;
         revert_idx = in.check().entry.idx;
+        revert_edge = in.check().start_edge;
         CHECK(b.m.adp().busy());
         CHECK_EQ(b.m.adp().state(), kAdpRevert);
       }
     }
     CHECK(revert_seen);
+    CHECK_EQ(revert_idx, b.count_after[revert_edge] + 66);  // from tmo_in, not SWAP_LEAD
     CHECK_EQ(b.m.adp().state(), kAdpHalted);
     const uint32_t st = b.m.adp().status();
     CHECK_EQ((st >> 5) & 1u, 1);
@@ -1049,6 +1118,12 @@ void test_engine_halts() {
     CHECK_EQ((b.m.status() >> kStAdpHalted) & 1u, 1);
     for (int k = 0; k < 8; ++k) b.edge();
     CHECK_EQ(b.read(kRegAdpBase + kAdpCtrl) & 1u, 0);
+    {
+      int resp = 0;
+      int exact = 0;
+      CHECK_EQ(b.m.read(kRegAdpBase + kAdpLastSwapLo, &resp, &exact), uint32_t(revert_idx));
+      CHECK_EQ(exact, 1);
+    }
 
     // the revert fires, and a start is refused until it has
     CHECK_EQ(b.m.write(kRegAdpBase + kAdpCtrl, 1, 0xF), kRespSlverr);
@@ -1089,6 +1164,216 @@ void test_engine_halts() {
     CHECK_EQ(b.m.adp_step(kStepWrite), 0);
     CHECK_EQ((b.m.adp().status() >> 6) & 7u, kHaltLock);
     CHECK_EQ(b.m.bank(1)[0].c, 0);
+  }
+}
+
+// ENGINE PUSH AND A SYNC THAT MOVES THE COUNT
+// Runs a continuous bench until the engine's first push is in check, with
+// SYNC_LOAD already set so that a sync moves the count back.
+uint64_t run_to_first_push(LoopBench &b) {
+  b.write(kRegShift, kHandShift);
+  b.edge();
+  b.write(kRegSyncLoadLo, 100);
+  for (int k = 0; k < 40; ++k) b.edge();
+  b.write(kRegAdpBase + kAdpCtrl, 3);
+  for (int k = 0; k < 400000; ++k) {
+    b.edge();
+    const Ingress &in = b.m.ingress();
+    if (in.push_busy() && in.check().entry.src == kSrcEngine) return in.check().start_edge;
+  }
+  return 0;
+}
+
+struct PushWatch {
+  int done = 0;
+  int cancelled = 0;
+  int verdicts = 0;
+  uint64_t push_edge = 0;  // accept edge of the last engine push
+  uint64_t push_idx = 0;
+  int push_bank = -1;
+  void edge(LoopBench &b) {
+    b.edge();
+    const Ingress &in = b.m.ingress();
+    done += (b.m.adp().events() >> kEvDone) & 1u;
+    cancelled += in.events().engine_cancelled;
+    verdicts += in.events().engine_verdict;
+    if (in.push_busy() && in.check().entry.src == kSrcEngine && in.check().start_edge != push_edge) {
+      push_edge = in.check().start_edge;
+      push_idx = in.check().entry.idx;
+      push_bank = in.check().entry.bank;
+    }
+  }
+};
+
+void test_engine_sync() {
+  // in the check: tmo_in cancels it, and the same swap goes again at a fresh I
+  {
+    static LoopBench b(true);
+    const uint64_t p = run_to_first_push(b);
+    CHECK(p != 0);
+    const int bank = b.m.ingress().check().entry.bank;
+    PushWatch w;
+    w.push_edge = p;
+    b.sync = true;
+    w.edge(b);  // s = p + 1
+    b.sync = false;
+    CHECK_EQ(w.cancelled, 1);
+    CHECK_EQ(b.count_after[p + 1], 102);
+    for (int k = 0; k < 40 && w.push_edge == p; ++k) w.edge(b);
+    CHECK(w.push_edge >= p + 5);  // after in_sync_busy is low
+    CHECK_EQ(w.push_idx, b.count_after[w.push_edge - 3] + 1024);
+    CHECK_EQ(w.push_bank, bank);
+    for (int k = 0; k < 6; ++k) w.edge(b);
+    CHECK_EQ(w.verdicts, 1);
+    CHECK_EQ(w.done, 1);
+    CHECK_EQ(b.m.adp().last_start(), w.push_idx);
+    CHECK_EQ(b.m.adp().last_swap(), w.push_idx);
+    CHECK_EQ(b.m.adp().state(), kAdpArmed);
+    CHECK_EQ(b.m.ingress().engine_entries(), 1);
+    for (int r = 1; r <= kAdpReasons; ++r) CHECK_EQ(b.m.adp().rejections(r), 0);
+    CHECK_EQ(b.m.adp().step_error(), 0);
+  }
+
+  // at the verdict edge: the entry joins, is flushed, and the swap goes again
+  {
+    static LoopBench b(true);
+    const uint64_t p = run_to_first_push(b);
+    PushWatch w;
+    w.push_edge = p;
+    w.edge(b);
+    w.edge(b);
+    b.sync = true;
+    w.edge(b);  // p + 3
+    b.sync = false;
+    CHECK_EQ(w.verdicts, 1);
+    CHECK_EQ(b.m.ingress().engine_entries(), 1);
+    CHECK_EQ(w.done, 0);
+    w.edge(b);
+    CHECK_EQ(b.m.ingress().engine_entries(), 1);
+    w.edge(b);  // p + 5, eng_flush
+    CHECK_EQ(b.m.ingress().engine_entries(), 0);
+    int late = 0;
+    for (int k = 0; k < 40 && w.push_edge == p; ++k) {
+      w.edge(b);
+      late += b.m.ingress().events().late;
+    }
+    CHECK_EQ(late, 0);
+    CHECK(w.push_edge >= p + 7);
+    CHECK_EQ(w.push_idx, b.count_after[w.push_edge - 3] + 1024);
+    for (int k = 0; k < 6; ++k) w.edge(b);
+    CHECK_EQ(w.done, 1);
+    CHECK_EQ(b.m.adp().last_start(), w.push_idx);
+    CHECK_EQ(b.m.adp().rejections(kRejSync), 0);
+  }
+
+  // after the arm the capture's SYNC rule covers the block: counted, and the
+  // swap that the sync rule dropped goes again
+  {
+    static LoopBench b(true);
+    const uint64_t p = run_to_first_push(b);
+    const uint64_t first_idx = b.m.ingress().check().entry.idx;
+    PushWatch w;
+    w.push_edge = p;
+    for (int k = 0; k < 5; ++k) w.edge(b);
+    CHECK_EQ(b.m.adp().state(), kAdpArmed);
+    CHECK_EQ(b.m.adp().last_start(), first_idx);
+    b.sync = true;
+    w.edge(b);
+    b.sync = false;
+    for (int k = 0; k < 40 && w.push_edge == p; ++k) w.edge(b);
+    CHECK_EQ(b.m.adp().rejections(kRejSync), 1);
+    CHECK(w.push_edge != p);
+    CHECK_EQ(w.push_idx, b.count_after[w.push_edge - 3] + 1024);
+    for (int k = 0; k < 6; ++k) w.edge(b);
+    CHECK_EQ(w.done, 1);
+    CHECK_EQ(b.m.adp().last_start(), w.push_idx);
+  }
+
+  // follow mode: a sync before the arm step withdraws the verdict's entry
+  {
+    static LoopBench b(true);
+    b.m.set_adp_follow(true);
+    b.write(kRegShift, kHandShift);
+    b.edge();
+    b.write(kRegSyncLoadLo, 100);
+    for (int k = 0; k < 40; ++k) b.edge();
+    b.write(kRegAdpBase + kAdpCtrl, 3);
+    for (int k = 0; k < 10; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepArm), 0);
+    for (int k = 0; k < 3000 && b.m.adp().state() != kAdpAlign; ++k) b.edge();
+    for (int k = 0; k < 100; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepWrite), 0);
+    for (int k = 0; k < 50; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepPush), 0);
+    for (int k = 0; k < 10; ++k) b.edge();
+    CHECK_EQ(b.m.adp().state(), kAdpArmed);
+    CHECK_EQ(b.m.ingress().engine_entries(), 1);
+    b.sync = true;
+    b.edge();  // s
+    b.sync = false;
+    b.edge();  // s + 1, the restart
+    CHECK_EQ(b.m.adp().state(), kAdpPush);
+    CHECK_EQ(b.m.adp_step(kStepArm), 0);  // an arm pulse in the clock of the sync pulse
+    b.edge();  // s + 2, eng_flush
+    CHECK_EQ(b.m.ingress().engine_entries(), 0);
+    for (int k = 0; k < 4; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepPush), 0);  // s + 6, in_sync_busy low since s + 3
+    const uint64_t e = b.m.edges();
+    CHECK_EQ(b.m.adp().last_swap(), b.count_after[e - 3] + 1024);
+    for (int k = 0; k < 3; ++k) b.edge();
+    CHECK_EQ(b.m.adp().state(), kAdpArmed);
+    CHECK_EQ(b.m.adp_step(kStepArm), 0);
+    CHECK_EQ(b.m.adp().last_start(), b.m.adp().last_swap());
+    CHECK_EQ(b.m.adp().step_error(), 0);
+  }
+
+  // follow mode: a push the design makes too soon after a sync is an error
+  {
+    static LoopBench b(true);
+    b.m.set_adp_follow(true);
+    b.write(kRegShift, kHandShift);
+    b.edge();
+    b.write(kRegSyncLoadLo, 100);
+    for (int k = 0; k < 40; ++k) b.edge();
+    b.write(kRegAdpBase + kAdpCtrl, 3);
+    for (int k = 0; k < 10; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepArm), 0);
+    for (int k = 0; k < 3000 && b.m.adp().state() != kAdpAlign; ++k) b.edge();
+    for (int k = 0; k < 100; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepWrite), 0);
+    for (int k = 0; k < 50; ++k) b.edge();
+    b.sync = true;
+    b.edge();  // s
+    b.sync = false;
+    b.edge();
+    b.edge();  // s + 2: the request must have been held back
+    CHECK_EQ(b.m.adp_step(kStepPush), 0);
+    CHECK_EQ(b.m.adp().step_error(), 1);
+  }
+
+  // a rejection without a sync halts with PUSH, and nothing is counted
+  {
+    static LoopBench b(true);
+    b.m.set_adp_follow(true);
+    b.write(kRegShift, kHandShift);
+    for (int k = 0; k < 40; ++k) b.edge();
+    b.write(kRegAdpBase + kAdpCtrl, 3);
+    for (int k = 0; k < 10; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepArm), 0);
+    for (int k = 0; k < 3000 && b.m.adp().state() != kAdpAlign; ++k) b.edge();
+    for (int k = 0; k < 100; ++k) b.edge();
+    CHECK_EQ(b.m.adp_step(kStepWrite), 0);
+    for (int k = 0; k < 50; ++k) b.edge();
+    b.m.ingress().engine_push(0, b.m.count() + 100000, false);  // back door: a tail far ahead
+    for (int k = 0; k < 3; ++k) b.edge();
+    CHECK_EQ(b.m.ingress().entries(), 1);
+    CHECK_EQ(b.m.adp_step(kStepPush), 0);
+    for (int k = 0; k < 3; ++k) b.edge();
+    CHECK_EQ(b.m.ingress().events().reject_code, kRejOrder);
+    CHECK_EQ(b.m.adp().state(), kAdpHalted);
+    CHECK_EQ((b.m.adp().status() >> 6) & 7u, kHaltPush);
+    for (int r = 1; r <= kAdpReasons; ++r) CHECK_EQ(b.m.adp().rejections(r), 0);
+    CHECK_EQ(b.m.adp().step_error(), 0);
   }
 }
 
@@ -1165,9 +1450,25 @@ void test_registers() {
   CHECK_EQ(rd(kAdpRejBase + 4 * (kRejSync - 1)), 1);
   CHECK_EQ((rd(kAdpStatus) >> 12) & 0xFu, kRejSync);
   CHECK_EQ((m.status() >> kStBlkRejected) & 1u, 1);
-  m.write(kRegAdpBase + kAdpRejBase + 4 * (kRejSync - 1), 0, 0xF);
+  CHECK_EQ(rd(kAdpRejBase + 4 * (kRejSync - 1)), 1);  // a read does not clear it
+  m.write(kRegAdpBase + kAdpRejBase + 4 * (kRejSync - 1), 0xFFFFFFFFu, 0x1);
+  CHECK_EQ(rd(kAdpRejBase + 4 * (kRejSync - 1)), 1);
   m.edge(true, 0, false, true, false, 0);
   CHECK_EQ(rd(kAdpRejBase + 4 * (kRejSync - 1)), 0);
+
+  // a start index behind the count with syncs around the arm: CAP_ERROR, no SYNC
+  m.write(kRegAdpBase + kAdpCapStartLo, 40, 0xF);
+  m.edge(true, 0, false, true, false, 0);
+  m.write(kRegSyncLoadLo, 30000, 0xF);
+  m.edge(true, 0, false, true, false, 0);
+  m.edge(true, 0, false, true, false, 0);
+  m.write(kRegAdpBase + kAdpCtrl, 1, 0xF);
+  for (int k = 0; k < 8; ++k) m.edge(true, 0, (k & 1) == 0, true, false, 0);
+  for (int k = 0; k < 8; ++k) m.edge(true, 0, false, true, false, 0);
+  CHECK(!m.adp().busy());
+  CHECK_EQ((m.status() >> kStCapError) & 1u, 1);
+  CHECK_EQ(rd(kAdpRejBase + 4 * (kRejSync - 1)), 0);
+  CHECK_EQ(rd(kAdpLastStartLo), 40);
 
   // a write of OUT_GAIN during the capture: rejection 7
   m.write(kRegAdpBase + kAdpCapStartLo, uint32_t(m.count() + 200), 0xF);
@@ -1369,12 +1670,9 @@ int loop_main(int argc, char **argv) {
   int blocks = 20;
   int cross = 1;
   int carriers = 1;
-  bool full_gram = true;
   for (int k = 2; k < argc; ++k) {
     const std::string a = argv[k];
-    if (a == "--moments") {
-      full_gram = false;
-    } else if (a == "--blocks" && k + 1 < argc) {
+    if (a == "--blocks" && k + 1 < argc) {
       blocks = std::atoi(argv[++k]);
     } else if (a == "--cross" && k + 1 < argc) {
       cross = std::atoi(argv[++k]);
@@ -1436,8 +1734,6 @@ int loop_main(int argc, char **argv) {
   static BlockModel m;
   m.init(cross != 0, true);
   m.set_adp_built(true);
-  m.adp().set_full_gram(full_gram);
-  if (!full_gram) std::printf("whitening from 13 moments, for comparison only\n");
   m.write(kRegShift, shift, 0xF);
   m.edge(false, 0, false, true, false, 0);
   m.write(kRegAdpBase + kAdpCtrl, 3, 0xF);
@@ -1583,6 +1879,7 @@ int main(int argc, char **argv) {
   test_lms_steps();
   test_candidate();
   test_block_error();
+  test_passes();
   test_lms_delay();
   test_capture();
   test_alignment();
@@ -1593,6 +1890,7 @@ int main(int argc, char **argv) {
   test_engine_follow();
   test_engine_whiten();
   test_engine_halts();
+  test_engine_sync();
 
   std::printf("%d checks, %d failed\n", g_checks, g_fails);
   return g_fails == 0 ? 0 : 1;

@@ -686,16 +686,20 @@ void test_push_and_sync() {
     CHECK_EQ(verdicts, 0);
   }
 
-  // a revert push takes L + 66 and restarts at s; the check ending at its
-  // verdict edge leaves the joining entry alone
+  // a revert push ignores its index and takes C + 66 from the count after
+  // its accept edge; a sync at s restarts it at the count after s plus 66,
+  // and the check ending at its verdict edge leaves the joining entry alone
   {
     QueueBench b;
     b.edges(10);
     b.q.engine_push(1, 300, true);
+    CHECK_EQ(b.q.check().entry.idx, 86);
     b.edge();
     b.load = 5000;
     b.edge(true, true);  // 12, count 5002
-    CHECK_EQ(b.q.check().entry.idx, 5066);
+    CHECK_EQ(b.ev().push_restarted, 1);
+    CHECK_EQ(b.q.check().entry.idx, 5068);
+    CHECK_EQ(b.q.check().count, 5002);
     CHECK_EQ(b.q.check().verdict_edge, 15);
     b.edges(2);
     CHECK_EQ(b.ev().engine_verdict, 0);
@@ -704,8 +708,43 @@ void test_push_and_sync() {
     CHECK_EQ(b.ev().late, 0);
     CHECK_EQ(b.ev().revert_moved, 0);
     CHECK_EQ(b.q.entries(), 1);
-    CHECK_EQ(b.q.queue().front().idx, 5066);
+    CHECK_EQ(b.q.queue().front().idx, 5068);
     CHECK_EQ(b.q.queue().front().src, kSrcRevert);
+  }
+
+  // a second sync in the restarted check restarts it again, with the newest count
+  {
+    QueueBench b;
+    b.edges(10);
+    b.q.engine_push(0, 0, true);
+    b.load = 7000;
+    b.edge(true, true);  // 11, count 7002
+    CHECK_EQ(b.q.check().entry.idx, 7068);
+    b.load = 200;
+    b.edge();            // 12
+    b.edge(true, true);  // 13, count 202
+    CHECK_EQ(b.ev().push_restarted, 1);
+    CHECK_EQ(b.q.check().entry.idx, 268);
+    CHECK_EQ(b.q.check().verdict_edge, 16);
+    b.edges(3);
+    CHECK_EQ(b.ev().engine_ok, 1);
+    CHECK_EQ(b.ev().late, 0);
+    CHECK_EQ(b.q.queue().front().idx, 268);
+  }
+
+  // a revert waiting behind a host push takes its index when its own check starts
+  {
+    QueueBench b;
+    b.edges(10);
+    CHECK_EQ(b.q.host_push(0, 90), kRejNone);
+    b.q.engine_push(1, 5, true);
+    b.edges(kPushClk);  // 13, the host entry joins and the revert check starts
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.check().entry.src, kSrcRevert);
+    CHECK_EQ(b.q.check().entry.idx, 26 + 66);
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().engine_ok, 0);
+    CHECK_EQ(b.ev().reject_code, kRejOrder);
   }
 
   // an engine push joining at the end of a check stays, though the rule drops engine entries
@@ -1005,12 +1044,17 @@ void test_order_rule_tail() {
     QueueBench b;
     b.edges(10);
     engine_entry(b, 5000, 1, true);
+    CHECK_EQ(b.q.queue().front().idx, 86);
     b.load = 100;
     b.edge(true, true);  // t
     b.edge();
-    CHECK_EQ(b.q.host_push(0, 165), kRejNone);  // d(165, 5000) < 2 already
-    b.edges(kPushClk);
+    CHECK_EQ(b.q.host_push(0, 165), kRejNone);  // in order with the revert at 86
+    CHECK_EQ(b.q.check().rule_order, 0);
+    b.edges(2);  // t + 3
+    CHECK_EQ(b.q.check().rule_order, 1);
+    b.edge();
     CHECK_EQ(b.ev().host_ok, 0);
+    CHECK_EQ(b.q.last_reject(), kRejLead);  // LEAD comes first
     CHECK_EQ(b.q.queue().front().idx, 164);
   }
 }
@@ -1151,7 +1195,7 @@ void test_revert_and_flush() {
     engine_entry(b, 1100, 1, false);
     b.q.flush_engine();
     CHECK_EQ(b.q.entries(), 1);
-    CHECK_EQ(b.q.queue().front().idx, 1000);
+    CHECK_EQ(b.q.queue().front().idx, 86);
   }
 
   // a host push while the engine is busy is refused at once with BUSY

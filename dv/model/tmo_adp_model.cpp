@@ -28,7 +28,6 @@ BlockSettings block_settings(const AdpRegs &r) {
   s.err_bound = r.err_bound;
   s.norm_bound = r.norm_bound;
   s.swap_lead = std::max(r.swap_lead & kLeadMask, kSwapLeadMin);
-  s.full_gram = r.full_gram;
   return s;
 }
 
@@ -52,10 +51,9 @@ void compute_block(BlockRecord &rec, bool cross) {
     return;
   }
 
-  const int64_t(*gram)[kOrdersAll] = s.full_gram ? rec.pre.gram : nullptr;
-  rec.wa = whiten(rec.pre.mom, rec.cap.shift, 0, kOrdersAll, gram);
+  rec.wa = whiten(rec.pre.m, 0, kOrdersAll);
   rec.wc = Whitener{};
-  if (cross) rec.wc = whiten(rec.pre.mom, rec.cap.shift, 1, kCrossOrders, gram);
+  if (cross) rec.wc = whiten(rec.pre.m, 1, kCrossOrders);
   if (rec.wa.reject || rec.wc.reject) {
     rec.reason = kRejWhiten;
     return;
@@ -104,14 +102,15 @@ void AdpModel::reset() {
   coef_norm_ = 0;
   last_start_ = 0;
   last_swap_ = 0;
+  last_swap_loose_ = false;
   bs_ = BlockSettings{};
   rec_.reset(new BlockRecord);
   cap_.reset();
   write_term_ = 0;
   write_bank_ = 0;
-  push_revert_ = false;
   push_repeat_ = false;
-  push_sync_seen_ = false;
+  done_raised_ = false;
+  arm_restart_edge_ = 0;
   push_bank_ = 0;
   push_idx_ = 0;
   swap_pending_ = false;
@@ -119,6 +118,8 @@ void AdpModel::reset() {
   swap_idx_ = 0;
   count_hist_.fill(0);
   for (auto &l : lock_hist_) l = {true, false};
+  sync_hist_.fill(false);
+  sync_busy_hist_.fill(false);
   prev_beat_ = StageBeat{};
   prev_obs_valid_ = false;
   prev_obs_data_ = 0;
@@ -200,8 +201,10 @@ void AdpModel::edge(const AdpEdge &in, Ingress &ingress, const std::array<Bank, 
   busy_before_ = busy();
   count_hist_[e % kHist] = ingress.count();
   lock_hist_[e % kHist] = ingress.locks();
+  sync_hist_[e % kHist] = ingress.events().sync_moved;
+  sync_busy_hist_[e % kHist] = ingress.sync_busy();
 
-  // eng_flush of an abort acts after any firing at this edge
+  // eng_flush acts after any firing at this edge
   if (flush_at_ == e) {
     ingress.flush_engine();
     flush_at_ = 0;
@@ -237,30 +240,40 @@ void AdpModel::edge(const AdpEdge &in, Ingress &ingress, const std::array<Bank, 
     prev_set_ = true;
     swap_pending_ = false;
   }
+  // A count-moving sync makes I stale from the clock that forms it until the
+  // capture at I is armed. It outranks a verdict in the same clock.
   if (phase_ == kPhPushCheck) {
-    if (ev.sync_moved) push_sync_seen_ = true;
-    if (ev.engine_cancelled) {
-      reject(e, kRejSync);
+    if (ev.sync_moved) {
+      restart_push(e + 2);
     } else if (ev.engine_verdict) {
       if (ev.engine_ok) {
         swap_pending_ = true;
         swap_bank_ = push_bank_;
         swap_idx_ = push_idx_;
-        if (!push_repeat_) raise(kEvDone);
+        if (!done_raised_) raise(kEvDone);
+        done_raised_ = true;
         arm_kind_ = kArmSwap;
         set_phase(kPhArmWait, e + kNomArm);
-      } else if (push_sync_seen_) {
-        reject(e, kRejSync);
       } else {
         halt(kHaltPush);
       }
     }
-  } else if (phase_ == kPhRevertCheck && ev.engine_verdict) {
-    if (!ev.engine_ok) rev_fail_ = true;
-    if (aborted_) {
-      end_run();
-    } else {
-      halt(kHaltError);
+  } else if (phase_ == kPhArmWait && arm_kind_ == kArmSwap && moved_at(e, 1)) {
+    arm_restart_edge_ = e;
+    restart_push(e + 1);
+  } else if (phase_ == kPhRevertCheck) {
+    if (ev.push_restarted && ingress.push_busy() && ingress.check().entry.src == kSrcRevert) {
+      last_swap_ = ingress.check().entry.idx;
+      last_swap_loose_ = true;
+      rec_->push_idx = last_swap_;
+    }
+    if (ev.engine_verdict) {
+      if (!ev.engine_ok) rev_fail_ = true;
+      if (aborted_) {
+        end_run();
+      } else {
+        halt(kHaltError);
+      }
     }
   }
 
@@ -287,6 +300,9 @@ int AdpModel::step(int which, Ingress &ingress, const std::array<Bank, 2> &banks
     ok = true;
   } else if (which == kStepPush && phase_ == kPhRevertWait) {
     push(e, ingress, true);
+    ok = true;
+  } else if (which == kStepArm && phase_ == kPhPushWait && arm_restart_edge_ == e && e != 0) {
+    // An arm pulse in the clock of the sync pulse is withdrawn by the restart.
     ok = true;
   }
   if (busy() != was_busy) busy_edge_ = e;
@@ -369,7 +385,7 @@ void AdpModel::run(uint64_t e, Ingress &ingress, const std::array<Bank, 2> &bank
         break;
       case kPhPushWait:
         if (!due) return;
-        if (push_repeat_ && ingress.sync_busy()) {
+        if (sync_busy_at(e, 1)) {
           due_ = e + 1;
           return;
         }
@@ -473,27 +489,55 @@ void AdpModel::write_term(uint64_t e, std::vector<CoefWrite> *writes) {
     return;
   }
   push_repeat_ = false;
+  done_raised_ = false;
   push_bank_ = write_bank_;
   set_phase(kPhPushWait, e + kNomPush);
 }
 
-// PUSH, from the count two clocks before the request
+// PUSH
+// The request is accepted at edge e. A revert takes its index from tmo_in.
 void AdpModel::push(uint64_t e, Ingress &ingress, bool revert) {
-  const uint64_t idx = (e >= 3 ? count_at(e - 3) : 0) + bs_.swap_lead;
-  const int bank = revert ? 1 - rec_->cap.bank : push_bank_;
-  ingress.engine_push(bank, idx, revert);
-  push_idx_ = idx;
-  last_swap_ = idx;
-  push_revert_ = revert;
-  push_sync_seen_ = ingress.events().sync_moved;
-  rec_->push_idx = idx;
+  last_swap_loose_ = false;
   if (revert) {
+    ingress.engine_push(1 - rec_->cap.bank, 0, true);
+    if (ingress.push_busy() && ingress.check().entry.src == kSrcRevert) last_swap_ = ingress.check().entry.idx;
+    rec_->push_idx = last_swap_;
     rev_pushed_ = true;
     set_phase(kPhRevertCheck, 0);
-  } else {
-    push_bank_ = bank;
-    set_phase(kPhPushCheck, 0);
+    return;
   }
+
+  // A sync pulse before the request clock should have held the request
+  // back, and a repeated push waits until in_sync_busy is low.
+  const bool early = moved_at(e, 3) || moved_at(e, 2);
+  const bool sync_wait = push_repeat_ && sync_busy_at(e, 2) && sync_busy_at(e, 1);
+  if (early || sync_wait || flush_at_ > e) step_error_ = true;
+  if (flush_at_ > e) {
+    ingress.flush_engine();
+    flush_at_ = 0;
+  }
+
+  // I from the count two clocks before the request
+  const uint64_t idx = (e >= 3 ? count_at(e - 3) : 0) + bs_.swap_lead;
+  ingress.engine_push(push_bank_, idx, false);
+  push_idx_ = idx;
+  last_swap_ = idx;
+  rec_->push_idx = idx;
+  set_phase(kPhPushCheck, 0);
+  if (early || moved_at(e, 1)) {
+    restart_push(e + 1);
+  } else if (ingress.events().sync_moved) {
+    restart_push(e + 2);
+  }
+}
+
+// The engine drops its request, flushes its entry and pushes the same swap
+// again at a fresh I once in_sync_busy is low. Nothing is counted.
+void AdpModel::restart_push(uint64_t flush_edge) {
+  flush_at_ = flush_edge;
+  swap_pending_ = false;
+  push_repeat_ = true;
+  set_phase(kPhPushWait, flush_edge);
 }
 
 // WINDOW
@@ -596,6 +640,7 @@ void AdpModel::start_run(uint64_t e) {
   blocks_ = 0;
   swap_pending_ = false;
   push_repeat_ = false;
+  done_raised_ = false;
   arm_kind_ = cont_mode_ ? kArmLead : kArmStart;
   set_phase(kPhArmWait, e + kNomArm);
 }
@@ -692,11 +737,11 @@ uint32_t AdpModel::window_read(uint32_t offset, int *exact) const {
       break;
     case kAdpLastSwapLo:
       v = uint32_t(last_swap_);
-      ex = settled;
+      ex = settled && !last_swap_loose_;
       break;
     case kAdpLastSwapHi:
       v = uint32_t(last_swap_ >> 32);
-      ex = settled;
+      ex = settled && !last_swap_loose_;
       break;
     default:
       if (offset >= kAdpRejBase && offset < kAdpRejBase + 4 * kAdpReasons) {

@@ -75,11 +75,11 @@ constexpr int kNomArm = 1;
 constexpr int kNomRearm = 2;
 constexpr int kNomPowerCheck = 2087;
 constexpr int kNomCoarse = 35479;
-constexpr int kNomFine = 2114;
-constexpr int kNomRefine = 2134;
-constexpr int kNomGain = 2164;
-constexpr int kNomPrepass = 3166;
-constexpr int kNomWhiten = 2000;
+constexpr int kNomFine = 2064 + kDivClk;
+constexpr int kNomRefine = 20 + 2064 + kDivClk;
+constexpr int kNomGain = 2064 + 2 * kDivClk;
+constexpr int kNomPrepass = 2 * 3076 + 40 + kDivClk;
+constexpr int kNomWhiten = 24 * kDivClk + 800;
 constexpr int kNomPass = 24648;
 constexpr int kNomReads = 353;
 constexpr int kNomPush = 1;
@@ -97,7 +97,6 @@ struct AdpRegs {
   uint32_t step_hi = 0x00161310;
   uint32_t err_bound = 0x0019999A;
   uint32_t norm_bound = 0x10000000;
-  bool full_gram = true;  // not a register: false rebuilds the matrix from 13 moments, for comparison only
 };
 
 // Settings copied when a capture is armed
@@ -107,7 +106,6 @@ struct BlockSettings {
   uint32_t err_bound = 0;
   uint32_t norm_bound = 0;
   uint32_t swap_lead = 0;
-  bool full_gram = true;  // false is for comparison only, see whiten()
 };
 
 // Everything the engine worked out for one captured block
@@ -174,7 +172,6 @@ class AdpModel {
   bool status_exact() const;
   uint32_t status() const;
   const AdpRegs &regs() const { return regs_; }
-  void set_full_gram(bool on) { regs_.full_gram = on; }
   uint32_t rejections(int reason) const { return rej_[reason - 1]; }
   const BlockRecord &last_block() const { return *rec_; }
   uint64_t blocks_seen() const { return rec_->serial; }
@@ -213,10 +210,14 @@ class AdpModel {
   void start_writes(uint64_t e, std::vector<CoefWrite> *writes);
   void write_term(uint64_t e, std::vector<CoefWrite> *writes);
   void push(uint64_t e, Ingress &ingress, bool revert);
+  void restart_push(uint64_t flush_edge);
   void set_phase(Phase p, uint64_t due);
   void raise(int ev) { events_ |= 1u << ev; ev_edge_ = edge_no_; }
   uint64_t count_at(uint64_t e) const { return count_hist_[e % kHist]; }
   bool locked_at(uint64_t e, int bank) const { return lock_hist_[e % kHist][bank]; }
+  // a sync moved the count at edge e - back
+  bool moved_at(uint64_t e, uint64_t back) const { return e >= back && sync_hist_[(e - back) % kHist]; }
+  bool sync_busy_at(uint64_t e, uint64_t back) const { return e >= back && sync_busy_hist_[(e - back) % kHist]; }
 
   static constexpr int kHist = 8;
   static constexpr uint64_t kSlack = 4;
@@ -261,6 +262,7 @@ class AdpModel {
   uint32_t coef_norm_ = 0;
   uint64_t last_start_ = 0;
   uint64_t last_swap_ = 0;
+  bool last_swap_loose_ = false;  // a revert index moved by a sync in its check
 
   // block in flight
   BlockSettings bs_;
@@ -268,9 +270,9 @@ class AdpModel {
   Capture cap_;
   int write_term_ = 0;
   int write_bank_ = 0;
-  bool push_revert_ = false;
-  bool push_repeat_ = false;
-  bool push_sync_seen_ = false;
+  bool push_repeat_ = false;  // the same swap again, after in_sync_busy is low
+  bool done_raised_ = false;  // ADP_DONE of this candidate
+  uint64_t arm_restart_edge_ = 0;
   int push_bank_ = 0;
   uint64_t push_idx_ = 0;
   bool swap_pending_ = false;
@@ -280,6 +282,8 @@ class AdpModel {
   // clock history and the capture's view of the previous clock
   std::array<uint64_t, kHist> count_hist_{};
   std::array<std::array<bool, 2>, kHist> lock_hist_{};
+  std::array<bool, kHist> sync_hist_{};
+  std::array<bool, kHist> sync_busy_hist_{};
   StageBeat prev_beat_;
   bool prev_obs_valid_ = false;
   uint64_t prev_obs_data_ = 0;

@@ -81,7 +81,7 @@ struct AlnResult {
 // Loop gain reciprocal from the lag-0 correlation and the window power
 struct GainResult {
   int k = 0;
-  uint64_t q = 0;  // |Rn|^2, U47
+  uint64_t q = 0;  // |Rn|^2, U48
   DivResult div_re;
   DivResult div_im;
   int64_t ginv_re = 0;

@@ -74,18 +74,18 @@ Capture::Outcome Capture::clock(uint64_t edge, const StageBeat &beat, bool obs_v
   // WAIT FOR S
   if (armed_) {
     if (!beat.valid) return kNone;
-    if (beat.sync) {
-      armed_ = false;
-      reason_ = kRejSync;
-      return kReject;
-    }
     int lane = -1;
     if (beat.i0 == start_) {
       lane = 0;
     } else if (beat.i0 == start_ - 1) {
       lane = 1;
     }
-    if (lane < 0) return kNone;
+    if (lane < 0) {
+      if (!beat.sync) return kNone;
+      armed_ = false;
+      reason_ = kRejSync;
+      return kReject;
+    }
 
     armed_ = false;
     running_ = true;
@@ -101,6 +101,7 @@ Capture::Outcome Capture::clock(uint64_t edge, const StageBeat &beat, bool obs_v
     ref_lead_ = 0;
     obs_lead_ = 0;
     take_reference(beat, lane, &code);
+    if (beat.sync) note(&code, kRejSync);
     if (gain_wr) note(&code, kRejGainWr);
     if (code != 0) {
       running_ = false;
@@ -110,10 +111,10 @@ Capture::Outcome Capture::clock(uint64_t edge, const StageBeat &beat, bool obs_v
     return kNone;
   }
 
-  // REFERENCE
+  // REFERENCE, up to the beat that carries S + 4095
   if (beat.valid) {
-    if (beat.sync) note(&code, kRejSync);
     if (ref_count_ < kCapLen) {
+      if (beat.sync) note(&code, kRejSync);
       if (beat.gap) note(&code, kRejTxGap);
       if (beat.shift != data_.shift) note(&code, kRejShift);
       take_reference(beat, 0, &code);

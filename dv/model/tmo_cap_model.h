@@ -67,7 +67,8 @@ class Capture {
   void reset();
 
   // Arm pulse in the clock before the current edge. Returns false (CAP_ERROR)
-  // when S is behind C, the count in the clock of the pulse.
+  // when S is behind C, the count in the clock of the pulse. Nothing is armed
+  // then, so a sync seen while the start is compared does not count.
   bool arm(uint64_t start, uint64_t count_at_pulse);
   void disarm();
 

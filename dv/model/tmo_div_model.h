@@ -12,7 +12,7 @@ using u128 = unsigned __int128;
 constexpr int kDivNumBits = 96;
 constexpr int kDivDenBits = 48;
 constexpr int kDivQuoBits = 48;
-constexpr int kDivClk = 50;
+constexpr int kDivClk = 98;  // start to result, two clocks per quotient bit
 constexpr uint64_t kDivQuoMax = (uint64_t(1) << kDivQuoBits) - 1;
 
 struct DivResult {

@@ -14,11 +14,6 @@ int64_t abs64(int64_t v) { return v < 0 ? -v : v; }
 
 }  // namespace
 
-int order_exp(uint32_t shift, int order) {
-  if (order == 0) return kExp0;
-  return shift_of(shift, order) - kHeadroom[order];
-}
-
 // ONE-LANE BASIS
 std::vector<std::array<Cplx, kTermsMax>> basis_stream(const std::vector<Cplx> &x, uint32_t shift, bool cross) {
   static const Bank zero_bank{};
@@ -37,6 +32,8 @@ std::vector<std::array<Cplx, kTermsMax>> basis_stream(const std::vector<Cplx> &x
 }
 
 // PRE-PASS
+static_assert(kPairs == kOrdersAll * (kOrdersAll + 1) / 2, "one sum per order pair");
+
 Prepass prepass(const Stream &st, const std::vector<std::array<Cplx, kTermsMax>> &basis) {
   Prepass r;
   for (int s = kWarm; s < kStreamLen; ++s) {
@@ -44,18 +41,14 @@ Prepass prepass(const Stream &st, const std::vector<std::array<Cplx, kTermsMax>>
     const Cplx &e = st.e0[s];
     r.px_u += uint64_t(x.re * x.re + x.im * x.im);
     r.pe += uint64_t(e.re * e.re + e.im * e.im);
-    for (int m = 0; m < kMoments; ++m) {
-      const int j = m / 2;
-      const int k = m - j;
-      const Cplx &bj = basis[s][j];
-      const Cplx &bk = basis[s][k];
-      r.mom[m] += bj.re * bk.re + bj.im * bk.im;
-    }
     for (int j = 0; j < kOrdersAll; ++j) {
-      for (int k = 0; k < kOrdersAll; ++k) {
-        r.gram[j][k] += basis[s][j].re * basis[s][k].re + basis[s][j].im * basis[s][k].im;
+      for (int k = j; k < kOrdersAll; ++k) {
+        r.m[j][k] += basis[s][j].re * basis[s][k].re + basis[s][j].im * basis[s][k].im;
       }
     }
+  }
+  for (int j = 0; j < kOrdersAll; ++j) {
+    for (int k = 0; k < j; ++k) r.m[j][k] = r.m[k][j];
   }
   r.blk_err = block_error(r.pe, r.px_u, &r.div);
   return r;
@@ -68,8 +61,7 @@ uint32_t block_error(uint64_t pe, uint64_t px_u, DivResult *div) {
 }
 
 // WHITENING
-Whitener whiten(const std::array<int64_t, kMoments> &mom, uint32_t shift, int first, int n,
-                const int64_t (*gram)[kOrdersAll]) {
+Whitener whiten(const PairSums &m, int first, int n) {
   Whitener w;
   w.n = n;
   w.first = first;
@@ -78,29 +70,14 @@ Whitener whiten(const std::array<int64_t, kMoments> &mom, uint32_t shift, int fi
     if (w.fail == 0) w.fail = why;
   };
 
-  // scales and the normalized matrix
-  for (int a = 0; a < n; ++a) w.q[a] = (lead1(mom[2 * (first + a)]) + 1) >> 1;
+  // scales and the normalized matrix, from the upper triangle
+  for (int a = 0; a < n; ++a) w.q[a] = (lead1(m[first + a][first + a]) + 1) >> 1;
   for (int a = 0; a < n; ++a) {
-    for (int b = 0; b < n; ++b) {
-      const int j = first + a;
-      const int k = first + b;
-      const int lo = (j + k) / 2;
-      const int hi = j + k - lo;
-      int z = kLdlFrac + order_exp(shift, j) + order_exp(shift, k) - order_exp(shift, lo) -
-                    order_exp(shift, hi) - w.q[a] - w.q[b];
-      i128 m = mom[j + k];
-      if (gram) {
-        m = gram[j][k];
-        z = kLdlFrac - w.q[a] - w.q[b];
-      }
-      i128 v;
-      if (z > 70 && m != 0) {
-        v = m > 0 ? pow2(kLdlBits) : -pow2(kLdlBits);
-      } else {
-        v = rnd_s(m, -z);
-      }
+    for (int b = a; b < n; ++b) {
+      const int z = kLdlFrac - w.q[a] - w.q[b];
       bool sat = false;
-      w.mp[a][b] = int64_t(sat_bits(v, kLdlBits, &sat));
+      w.mp[a][b] = int64_t(sat_bits(rnd_s(m[first + a][first + b], -z), kLdlBits, &sat));
+      w.mp[b][a] = w.mp[a][b];
       if (sat) fail(1);
     }
   }

@@ -12,7 +12,7 @@
 namespace tmo {
 
 // PRE-PASS AND WHITENING
-constexpr int kMoments = 13;
+constexpr int kPairs = 28;  // order pairs j <= k of the 7 x 7 matrix
 constexpr int kErrFrac = 20;  // Pe << 20 over Px_U gives U8.24
 constexpr int kLdlBits = 48;
 constexpr int kLdlFrac = 40;
@@ -21,7 +21,6 @@ constexpr int kWtFrac = 16;
 constexpr int kVBits = 18;
 constexpr int kGBase = 18;
 constexpr int kGMin = -13;
-constexpr int kExp0 = 2;
 
 // LMS AND WRITE-BACK
 constexpr int kABits = 40;
@@ -30,7 +29,7 @@ constexpr int kAPBits = 24;
 constexpr int kPShift = 14;
 constexpr int kStepMin = 6;
 constexpr int kUpdDly = 2;
-constexpr int kPassesMax = 4;
+constexpr int kPassesMax = 3;
 constexpr int kMapShift = 14;
 constexpr int kLeakMin = 7;
 constexpr int kNormShift = 9;
@@ -38,20 +37,22 @@ constexpr int kCoefBits = 18;
 
 struct LmsSettings {
   std::array<int, kOrdersAll> step{{11, 11, 11, 13, 16, 19, 22}};  // as written, before the floor of 6
-  int passes = 1;                                                   // as written, 0 acts as 1
+  int passes = 1;                                                   // as written, 0 acts as 1, above 3 as 3
   int leak = 7;                                                     // as written, below 7 acts as 7
 };
+
+// m_jk of the tap-0 basis, summed for j <= k and mirrored
+using PairSums = std::array<std::array<int64_t, kOrdersAll>, kOrdersAll>;
 
 struct Prepass {
   uint64_t px_u = 0;  // U43
   uint64_t pe = 0;    // Q4, U51
-  std::array<int64_t, kMoments> mom{};
-  int64_t gram[kOrdersAll][kOrdersAll] = {};  // every tap-0 pair, for the full-matrix experiment
+  PairSums m{};       // S50 each
   DivResult div;
   uint32_t blk_err = 0;
 };
 
-// LDL^T and the transform of one moment matrix, orders first .. first + n - 1
+// LDL^T and the transform of one matrix, orders first .. first + n - 1
 struct Whitener {
   int n = 0;
   int first = 0;
@@ -98,16 +99,12 @@ inline int passes_of(const LmsSettings &s) {
 }
 inline int leak_of(const LmsSettings &s) { return s.leak < kLeakMin ? kLeakMin : s.leak; }
 inline int order_of_term(int term) { return term < kAligned ? term % kOrdersAll : 1 + (term - kAligned) / 4; }
-int order_exp(uint32_t shift, int order);
 
 // STEPS OF A BLOCK
 std::vector<std::array<Cplx, kTermsMax>> basis_stream(const std::vector<Cplx> &x, uint32_t shift, bool cross);
 uint32_t block_error(uint64_t pe, uint64_t px_u, DivResult *div);
 Prepass prepass(const Stream &st, const std::vector<std::array<Cplx, kTermsMax>> &basis);
-// With gram set, M' comes from every pair of orders instead of the 13 moments.
-// That is not the specified arithmetic; the closed-loop experiment uses it.
-Whitener whiten(const std::array<int64_t, kMoments> &mom, uint32_t shift, int first, int n,
-                const int64_t (*gram)[kOrdersAll] = nullptr);
+Whitener whiten(const PairSums &m, int first, int n);
 Whitened whiten_stream(const std::vector<std::array<Cplx, kTermsMax>> &basis, const Whitener &wa,
                        const Whitener &wc, bool cross);
 std::array<Cplx, kTermsMax> lms(const Whitened &wv, const std::vector<Cplx> &e0, const LmsSettings &s, int nterms,

@@ -43,9 +43,12 @@ int Ingress::engine_entries() const {
 }
 
 // PUSH CHECK
+// A revert push carries no index. It gets C + 66 from the count its check
+// starts or restarts against, so it passes LEAD by construction.
 void Ingress::start_check(const SwapEntry &e) {
   check_.busy = true;
   check_.entry = e;
+  if (e.src == kSrcRevert) check_.entry.idx = count_ + uint64_t(kRevertLead);
   check_.count = count_;
   check_.had_entry = !queue_.empty();
   check_.tail = queue_.empty() ? 0 : queue_.back().idx;
@@ -151,7 +154,7 @@ void Ingress::end_sync_check() {
 }
 
 // A push in check when a sync moves the count at a later edge, before its verdict
-void Ingress::sync_moves_push(uint64_t load) {
+void Ingress::sync_moves_push() {
   if (!check_.busy) return;
   SwapEntry e = check_.entry;
   if (e.src == kSrcEngine) {
@@ -159,7 +162,6 @@ void Ingress::sync_moves_push(uint64_t load) {
     events_.engine_cancelled = true;
     return;
   }
-  if (e.src == kSrcRevert) e.idx = load + uint64_t(kMinLead + kMinGap);
   start_check(e);
   events_.push_restarted = true;
 }
@@ -267,7 +269,7 @@ void Ingress::edge(bool beat, bool sync, bool tx_on, uint64_t sync_load, uint32_
     sync_pending_ = true;
     sync_load_ = sync_load;
     sync_end_edge_ = edge_no_ + kSyncClk;
-    sync_moves_push(sync_load);
+    sync_moves_push();
   }
 
   // a waiting push starts after the verdict, host first

@@ -12,6 +12,7 @@ namespace tmo {
 constexpr int kQueueDepth = 4;
 constexpr int64_t kMinLead = 64;
 constexpr int64_t kMinGap = 2;
+constexpr int64_t kRevertLead = kMinLead + kMinGap;  // index of a revert push past its check count
 constexpr int kDrainClk = 20;
 constexpr int kPushClk = 3;
 constexpr int kSyncClk = 3;
@@ -85,7 +86,7 @@ class Ingress {
 
   // Requests accepted at the current edge, after edge()
   int host_push(int bank, uint64_t idx);  // kRejBusy when refused at once
-  void engine_push(int bank, uint64_t idx, bool revert);
+  void engine_push(int bank, uint64_t idx, bool revert);  // idx is not used for a revert
   void request_flush_host() { flush_pending_ = true; }  // removal at the next edge
   void flush_host();
   void flush_engine();
@@ -114,7 +115,7 @@ class Ingress {
   void start_check(const SwapEntry &e);
   int verdict(bool full_before) const;
   void end_sync_check();
-  void sync_moves_push(uint64_t load);
+  void sync_moves_push();
 
   uint64_t edge_no_ = 0;
   uint64_t count_ = 0;
