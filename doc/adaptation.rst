@@ -594,8 +594,9 @@ bank does. A rejection halts the engine with reason PUSH.
 
 A count-moving sync makes I meaningless, and tmo_in cancels an engine push
 in check without a verdict when one arrives. The engine therefore watches
-``in_ev_sync_moved`` from the clock in which it starts forming I until the
-capture at I is armed. When the pulse comes in that window, the engine drops
+``in_ev_sync_moved`` from the clock in which it starts forming I up to and
+including the clock of the arm pulse, and a pulse at the verdict edge wins
+over an accepted verdict. When the pulse comes in that window, the engine drops
 ``eng_push_req`` in the next clock, pulses ``eng_flush`` to remove its entry
 if it has already joined the queue, waits until ``in_sync_busy`` is low, and
 pushes the same swap again at a fresh I. No rejection is counted. From the
@@ -880,7 +881,7 @@ Offset Name            Type Reset        Fields
 0x5C   COEF_NORM       RO   0            norm of the last candidate
 0x60   LAST_START_LO   RO   0            start index of the last armed capture, low half
 0x64   LAST_START_HI   RO   0            high half
-0x68   LAST_SWAP_LO    RO   0            index of the last engine or revert push, low half
+0x68   LAST_SWAP_LO    RO   0            index of the last engine push (not a revert), low half
 0x6C   LAST_SWAP_HI    RO   0            high half
 0x80   REJ_TXON        WC   0            rejections with reason 1
 ...    ...             WC   0            reason r at 0x80 + 4(r - 1)
