@@ -63,11 +63,13 @@ module tmo_swq (
   localparam [HALF_W-1:0] BEHIND_LIMIT = TMO_MIN_LEAD + TMO_MIN_GAP;
 
   // The count is L + 2 in the clock after a moving sync. A revert entry goes
-  // to L + 64 as C + 62, with its lane-1 match value C + 61, and a revert push
-  // in check to L + 66 as C + 64.
+  // to L + 64 as C + 62, with its lane-1 match value C + 61.
   localparam [HALF_W:0] REVERT_ADD = TMO_MIN_LEAD - 2;
   localparam [HALF_W:0] REVERT_PREV_ADD = TMO_MIN_LEAD - 3;
-  localparam [HALF_W:0] REPUSH_ADD = TMO_MIN_LEAD + TMO_MIN_GAP - 2;
+
+  // A revert push ignores its own index and takes C + 66 whenever its check
+  // starts or restarts, which is L + 68 after a moving sync.
+  localparam [HALF_W:0] REVERT_PUSH_ADD = TMO_MIN_LEAD + TMO_MIN_GAP;
 
   // d < limit from the high-half flags and the low-half compare
   function below;
@@ -159,13 +161,13 @@ module tmo_swq (
     end
   end
 
-  // MOVED COUNT TARGETS
+  // REVERT INDICES FROM THE COUNT
   wire [HALF_W:0] revert_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_ADD;
   wire [HALF_W:0] revert_prev_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_PREV_ADD;
-  wire [HALF_W:0] repush_lo = {1'b0, swq_count[HALF_W-1:0]} + REPUSH_ADD;
+  wire [HALF_W:0] revert_push_lo = {1'b0, swq_count[HALF_W-1:0]} + REVERT_PUSH_ADD;
   wire [HALF_W-1:0] count_hi = swq_count[IDX_W-1:HALF_W];
-  wire [IDX_W-1:0] repush_idx = {
-    repush_lo[HALF_W] ? swq_count_hi_inc : count_hi, repush_lo[HALF_W-1:0]
+  wire [IDX_W-1:0] revert_push_idx = {
+    revert_push_lo[HALF_W] ? swq_count_hi_inc : count_hi, revert_push_lo[HALF_W-1:0]
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -294,6 +296,8 @@ module tmo_swq (
   wire chk_cancel = chk_withdrawn | (chk_running & chk_engine & eng_flush);
   wire chk_restart = chk_running & ~chk_engine & swq_moved_s1;
   wire start_bank = start_host ? csr_push_bank : eng_push_bank;
+  wire start_revert = start_eng & eng_push_revert;
+  wire revert_capture = start_revert | (chk_restart & chk_revert);
 
   // TAIL AT THE START OF A CHECK
   reg [IDX_W-1:0] tail_idx;
@@ -327,9 +331,11 @@ module tmo_swq (
         chk_host <= start_host;
         chk_bank <= start_bank;
         chk_src  <= start_host ? TMO_SRC_HOST : (eng_push_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE);
-        chk_idx  <= start_host ? csr_push_idx : eng_push_idx;
-      end else if (chk_restart & chk_revert) begin
-        chk_idx <= repush_idx;
+      end
+      if (revert_capture) begin
+        chk_idx <= revert_push_idx;
+      end else if (chk_start) begin
+        chk_idx <= start_host ? csr_push_idx : eng_push_idx;
       end
       if (chk_start | chk_restart) begin
         chk_count     <= swq_count;

@@ -40,6 +40,8 @@ module tmo_in_chk (
     input logic         chk_cancel,
     input logic         chk_bank,
     input logic [  1:0] chk_src,
+    input logic [ 63:0] chk_idx,
+    input logic [ 63:0] chk_count,
     input logic [  7:0] q_src
 );
 
@@ -129,6 +131,12 @@ module tmo_in_chk (
   a_check_busy :
   assert property (in_push_done || in_eng_push_done |-> in_push_busy)
   else $error("verdict without a check in progress");
+
+  // REVERT PUSH INDEX
+  a_revert_idx :
+  assert property (chk_running && chk_src == TMO_SRC_REVERT |->
+      chk_idx == chk_count + 64'(TMO_MIN_LEAD + TMO_MIN_GAP))
+  else $error("revert push in check at %0h, not C + 66 for C = %0h", chk_idx, chk_count);
 
   // QUEUE COUNT
   a_count_range :
@@ -263,5 +271,7 @@ bind tmo_in tmo_in_chk u_in_chk (
     .chk_cancel      (u_swq.chk_cancel),
     .chk_bank        (u_swq.chk_bank),
     .chk_src         (u_swq.chk_src),
+    .chk_idx         (u_swq.chk_idx),
+    .chk_count       (u_swq.chk_count),
     .q_src           (u_swq.q_src)
 );

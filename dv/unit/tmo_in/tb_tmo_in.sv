@@ -652,13 +652,18 @@ module tb_tmo_in;
     beat_mode = BEAT_ALL;
     ticks(4);
 
-    // Backward: engine entry dropped, revert to L+64 at the head, hosts kept
+    // Backward: engine entry dropped, revert to L+64 at the head, hosts kept.
+    // Beats pause while the pushes go in, so the revert at C+66 stays queued.
+    beat_mode = BEAT_NONE;
+    tick();
     c = m.count;
-    eng_push_expect(1'b1, c + 64'd300, 1'b1, 1'b1, "revert 300");
+    eng_push_expect(1'b1, c - 64'd5000, 1'b1, 1'b1, "revert with an index behind the count");
+    expect_true(dut.u_swq.q_idx[63:0] === c + 64'd66, "revert push placed at C+66");
     eng_push_expect(1'b0, c + 64'd400, 1'b0, 1'b1, "engine 400");
     host_push_expect(1'b1, c + 64'd600, TMO_REJ_NONE, "host 600");
     host_push_expect(1'b0, c + 64'd5000, TMO_REJ_NONE, "host 5000");
-    load  = m.count + 64'd6 - 64'd1000;
+    beat_mode = BEAT_ALL;
+    load = m.count + 64'd6 - 64'd1000;
     lates = 0;
     sync_to(load);
     for (int i = 0; i < 6; i++) begin
@@ -675,9 +680,13 @@ module tb_tmo_in;
     tick();
 
     // Forward with a revert: host 65 past L is dropped
+    beat_mode = BEAT_NONE;
+    tick();
     c = m.count;
-    eng_push_expect(1'b1, c + 64'd500, 1'b1, 1'b1, "revert 500");
+    eng_push_expect(1'b1, random64(), 1'b1, 1'b1, "revert with a random index");
+    expect_true(dut.u_swq.q_idx[63:0] === c + 64'd66, "random-index revert placed at C+66");
     host_push_expect(1'b0, c + 64'd3000, TMO_REJ_NONE, "host 3000");
+    beat_mode = BEAT_ALL;
     load = c + 64'd3000 - 64'd65;
     sync_to(load);
     ticks(6);
@@ -793,17 +802,18 @@ module tb_tmo_in;
     st.eng_flush = 1'b1;
     tick();
 
-    // Revert push keeps its own index
+    // Revert push checked against the moved count, so it takes L+68
     load = m.count + 64'd6 + 64'd1000;
     st.sync_load = load;
     ticks(3);
     sync_now();
-    idx = m.count + 64'd300;
+    idx = load - 64'd3000;
     eng_request(1'b0, idx, 1'b1);
     eng_settle(lates);
+    beat_mode = BEAT_NONE;
     expect_true(eng_log.size() == 2 && eng_log[1] === 1'b1, "revert push accepted");
-    expect_true(lates == 0 && m.q.size() == 1 && m.q[0].idx == idx,
-                "revert joining at the rule edge keeps its index");
+    expect_true(lates == 0 && m.q.size() == 1 && dut.u_swq.q_idx[63:0] === load + 64'd68,
+                "revert joining at the rule edge placed at L+68 and left alone");
 
     // A second revert push finds the queue not empty
     eng_push_expect(1'b1, m.count + 64'd1000, 1'b1, 1'b0, "revert push behind an entry");
@@ -829,7 +839,8 @@ module tb_tmo_in;
     end_test();
   endtask
 
-  // Revert pushes whose check a moving sync restarts at L + 66
+  // Revert pushes whose check a moving sync restarts. The request carries a
+  // random index, which the unit ignores.
   task automatic test_revert_restart();
     logic [63:0] load;
     int lates;
@@ -840,23 +851,39 @@ module tb_tmo_in;
       load = m.count + 64'd6 + 64'(2 * offset) + 64'd5000;
       st.sync_load = load;
       ticks(3);
-      eng_request(1'b1, m.count + 64'd200, 1'b1);
+      eng_request(1'b1, random64(), 1'b1);
       for (int i = 0; i < offset; i++) tick();
       sync_now();
       eng_settle(lates);
       expect_true(eng_log.size() != 0 && eng_log[$] === 1'b1, $sformatf(
                   "revert push accepted, sync at accept edge + %0d", offset + 1));
       if (offset < 2) begin
-        expect_true(m.q.size() == 1 && m.q[0].idx == load + 64'd66 && lates == 0, $sformatf(
-                    "revert restarted at L+66, offset %0d", offset));
+        expect_true(m.q.size() == 1 && dut.u_swq.q_idx[63:0] === load + 64'd68 && lates == 0,
+                    $sformatf("revert restarted at L+68, offset %0d", offset));
       end else begin
         // The verdict edge leaves the push alone and the rule moves the entry.
-        expect_true(m.q.size() == 1 && m.q[0].idx == load + 64'd64 && lates == 0,
+        expect_true(m.q.size() == 1 && dut.u_swq.q_idx[63:0] === load + 64'd64 && lates == 0,
                     "revert joined before the rule and moved to L+64");
       end
       while (m.q.size() != 0) tick();
     end
-    expect_true(m.n_revert_repush == 2, $sformatf("two revert restarts, saw %0d", m.n_revert_repush
+
+    // Two moving syncs two edges apart restart the check twice, and the
+    // index follows the second load.
+    load = m.count + 64'd6 + 64'd5000;
+    st.sync_load = load;
+    ticks(3);
+    eng_request(1'b0, random64(), 1'b1);
+    sync_now();
+    st.sync_load = load + 64'd3000;
+    tick();
+    sync_now();
+    eng_settle(lates);
+    expect_true(eng_log.size() != 0 && eng_log[$] === 1'b1, "revert push accepted after two syncs");
+    expect_true(m.q.size() == 1 && dut.u_swq.q_idx[63:0] === load + 64'd3068 && lates == 0,
+                "revert restarted twice, at the second L+68");
+    while (m.q.size() != 0) tick();
+    expect_true(m.n_revert_repush == 4, $sformatf("four revert restarts, saw %0d", m.n_revert_repush
                 ));
     end_test();
   endtask
@@ -1249,7 +1276,8 @@ module tb_tmo_in;
     start_test("flushes");
     beats(2);
     c = m.count;
-    eng_push_expect(1'b0, c + 64'd100, 1'b1, 1'b1, "revert");
+    eng_push_expect(1'b0, c - 64'd1, 1'b1, 1'b1, "revert");
+    expect_true(dut.u_swq.q_idx[63:0] === c + 64'd66, "revert placed at C+66 without beats");
     eng_push_expect(1'b1, c + 64'd200, 1'b0, 1'b1, "engine");
     host_push_expect(1'b0, c + 64'd300, TMO_REJ_NONE, "host");
     host_push_expect(1'b1, c + 64'd400, TMO_REJ_NONE, "host");
@@ -1384,7 +1412,7 @@ module tb_tmo_in;
     endcase
   endtask
 
-  task automatic test_random(int flavour, int clocks, ref int tallies[12]);
+  task automatic test_random(int flavour, int clocks, ref int tallies[13]);
     start_test($sformatf("random_%0d", flavour));
     random_knobs(flavour);
     if (flavour == 5) begin
@@ -1407,11 +1435,12 @@ module tb_tmo_in;
     tallies[9] += m.n_revert_moved;
     tallies[10] += m.n_rule_in_check;
     tallies[11] += m.n_held_level;
+    tallies[12] += m.n_revert_repush;
     $display("  fires %0d/%0d, rejects full %0d lead %0d order %0d", m.n_fire_lane[0],
              m.n_fire_lane[1], m.n_rej[TMO_REJ_FULL], m.n_rej[TMO_REJ_LEAD],
              m.n_rej[TMO_REJ_ORDER]);
-    $display("  late %0d, moved %0d, restarts %0d, cancels %0d, reverts moved %0d", m.n_late,
-             m.n_moved, m.n_restart, m.n_cancel, m.n_revert_moved);
+    $display("  late %0d, moved %0d, restarts %0d (revert %0d), cancels %0d, reverts moved %0d",
+             m.n_late, m.n_moved, m.n_restart, m.n_revert_repush, m.n_cancel, m.n_revert_moved);
     end_test();
   endtask
 
@@ -1433,8 +1462,8 @@ module tb_tmo_in;
   endtask
 
   // Each listed event must have happened somewhere in the random runs.
-  task automatic test_random_reach(int tallies[12]);
-    string names[12] = '{
+  task automatic test_random_reach(int tallies[13]);
+    string names[13] = '{
         "lane-0 fires",
         "lane-1 fires",
         "FULL",
@@ -1446,7 +1475,8 @@ module tb_tmo_in;
         "engine cancels",
         "reverts moved",
         "sync rules during a push check",
-        "beats under a held sync level"
+        "beats under a held sync level",
+        "revert push restarts"
     };
     test_name   = "random_reach";
     test_errors = 0;
@@ -1463,7 +1493,7 @@ module tb_tmo_in;
   initial begin
     int seed;
     int clocks;
-    int tallies[12];
+    int tallies[13];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     void'($urandom(seed));

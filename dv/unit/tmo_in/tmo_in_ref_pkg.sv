@@ -200,12 +200,14 @@ package tmo_in_ref_pkg;
     endfunction
 
     // The check starts against the count and the queue after the accept edge.
+    // A revert push takes C + 66 at every start and restart.
     function void snapshot_check();
       chk_start    = clock_no;
       chk_count    = count;
       chk_had      = q.size() != 0;
       chk_tail     = chk_had ? q[q.size()-1].idx : '0;
       chk_rule_had = 0;
+      if (chk_src == TMO_SRC_REVERT) chk_idx = count + 64'(TMO_MIN_LEAD + TMO_MIN_GAP);
     endfunction
 
     // DECISIONS FOR EDGE k+1
@@ -277,7 +279,6 @@ package tmo_in_ref_pkg;
       e_busy = chk_on && !(in_window && chk_src == TMO_SRC_ENGINE);
       if (in_window && chk_src != TMO_SRC_ENGINE) begin
         e_restart = 1;
-        if (chk_src == TMO_SRC_REVERT) chk_idx = idx_s1 + 64'(TMO_MIN_LEAD + TMO_MIN_GAP);
         snapshot_check();
       end
 
