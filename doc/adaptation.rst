@@ -402,7 +402,8 @@ only fill the histories and are dropped. Over U the pre-pass accumulates:
   0 <= j <= k <= 6, of the tap-0 basis of orders j and k (S50 each), two
   real products per pair and sample.
 
-The pre-pass takes two clocks per sample on the MAC array. The matrix is
+The pre-pass takes one sample a clock, since the 56 real products of the
+pairs and the two powers fit the 64 real multipliers of the array. The matrix is
 accumulated in full, not rebuilt from 13 moments of the envelope, because the
 basis is quantized. Orders 5 and 6 are formed from ``R4 = W4 >> 16``, which is
 only a few tens of LSB at RMS level, so a matrix rebuilt from moments differs
@@ -817,7 +818,8 @@ Clocks per block
 ----------------
 
 With REFINE = 3, one main pass, 47 terms and 98 clocks a division. The
-alignment rows are those measured on tmo_aln in its unit testbench.
+alignment, pre-pass and whitening rows are those measured in the unit
+testbenches of tmo_aln and tmo_lms_core.
 
 ========================== ===================================== ==========
 Phase                      Work                                  Clocks
@@ -827,17 +829,17 @@ Coarse                     17 rounds x (31 + 2,048 + 8)          35,485
 Fine                       2,048 + 16, peak test, one division   2,217
 Refinement                 3 x (Horner 20 + 2,064 + one div.)    6,600
 Gain                       2,064 + two divisions                 2,319
-Pre-pass                   2 x 3,076 + 40, one division          6,290
-Whitening                  24 divisions, 200 wide products       2,600
+Pre-pass                   3,076 + 40, one division              3,204
+Whitening                  24 divisions, 200 wide products       3,042
 Main pass                  8 x 3,076 + 40                        24,648
 Write-back                 47 reads, mapping, 47 writes          400
 Push                       verdict                               5
-Total                                                            82,646
+Total                                                            80,002
 ========================== ===================================== ==========
 
-That is 168 us at 491.52 MHz, well under the 150,000 clocks that a block with
+That is 163 us at 491.52 MHz, well under the 150,000 clocks that a block with
 one main pass may take. Each further main pass adds 24,648 clocks, so the
-three passes that LMS_CFG allows take 131,942. Waiting for the start index is
+three passes that LMS_CFG allows take 129,298. Waiting for the start index is
 not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
 
 Registers
