@@ -9,8 +9,9 @@ TOP          := tmo_dpd
 TEST_TARGETS :=
 TEST_JOBS    ?= $(shell nproc)
 
-# Units whose own tests pass, so that their mutants run.
-MUTANT_UNITS :=
+# Units whose own tests pass and whose mutants are all killed or proved
+# equivalent. tmo_out has no row yet.
+MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr
 
 .DEFAULT_GOAL := help
 
@@ -19,6 +20,7 @@ include syn/asap7.mk
 include dv/tb/tb.mk
 include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
+include dv/mutants/mutants.mk
 
 # BUILDS
 BUILDS               := full nocross noadp
@@ -43,6 +45,8 @@ help:
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
+	@echo "make mutant_tb_T   one test T of the top-level testbench in the simulator, for a mutant row"
+	@echo "make mutant_unit_U one run of a unit testbench in the simulator, for a mutant row"
 	@echo "make format-check  Verible format check of rtl/*.v (part of lint)"
 	@echo "make check-tools   the tools that CI needs are on PATH"
 	@echo "make clean         remove build/"
@@ -123,8 +127,9 @@ synth:
 	  | tee -a $(SYNTH_DIR)/summary.txt
 
 # MUTANTS
-MUTANT_TIMEOUT ?= 900
-MUTANT_JOBS    ?= 2
+# Half the cores, because each simulator run takes two threads.
+MUTANT_TIMEOUT ?= 600
+MUTANT_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 3 ? cores / 2 : 1 )))
 
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \

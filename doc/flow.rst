@@ -4,7 +4,8 @@ Build flow
 Every step runs from the repository root through make and writes only into
 ``build/``. The tools behind each step and their versions are listed in
 ``tools/README.rst``. CI runs ``make -k lint test elab`` through ``.ci/run``, so
-every check reports even after one fails.
+every check reports even after one fails, and then ``make mutants``. The
+script prints the test and mutant summaries and the time of each part.
 
 Targets
 -------
@@ -19,6 +20,10 @@ Target              What it runs
 ``synth``           synthesis of the full build at the slow corner
 ``nmse``            NMSE of the datapath against the double-precision model
 ``mutants``         the mutants of the units in ``MUTANT_UNITS``
+``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
+                    the simulator alone
+``mutant_unit_<u>`` one simulator run of a unit testbench (``in``, ``csr``,
+                    and each from a random start state)
 ``format-check``    the Verible format check alone
 ``check-tools``     the executables that CI needs are on ``PATH``
 ``clean``           removes ``build/``
@@ -116,13 +121,60 @@ only adds rows, with a new seed, and never draws a line that the table holds.
 ``dv/mutants/run_mutants.py`` copies the repository (without ``build/``
 and ``.git``) into ``build/mutants/<id>/tree``, changes the one line there,
 checks that the copied design elaborates, and runs the row's test target in
-the copy. Only a failing test counts as a kill,
-which includes a testbench's cycle watchdog. A copy that does not build, a
-line that has changed, a missing test target and a wall-clock time-out
-(``MUTANT_TIMEOUT``, 900 s by default) are reported apart and are not kills.
+the copy. A row follows its old text, because edits above it move its line
+number. The copy nearest the drawn number is changed, and the row counts as
+gone only when the text is no longer in the file (or two copies are equally
+near). The results give the line that was changed.
+
+Only a failing test counts as a kill, which includes a testbench's cycle
+watchdog and a run stopped by its log limit. A copy that does not build, a
+line that is gone, a missing test target and a wall-clock time-out
+(``MUTANT_TIMEOUT``, 600 s by default) are reported apart and are not kills.
+The light targets below print ``mutant: no build`` when the simulator refused
+the copy, and the script counts that as no build rather than as a kill.
+
 Results go to ``build/mutants/results.tsv`` and the logs of each mutant to
 ``build/mutants/<id>/``. Each copy is removed after its run, because test
 builds take hundreds of megabytes, unless ``run_mutants.py --keep`` is
-given. ``MUTANT_JOBS`` (2 by default) mutants run at a time. ``make mutants`` runs the rows
-of the units in ``MUTANT_UNITS``, and a unit joins that list once its own
-tests pass.
+given. ``MUTANT_JOBS`` mutants run at a time (half the cores, at least one).
+``make mutants`` runs the rows of the units in ``MUTANT_UNITS``. A unit joins
+that list once its own tests pass and every row of it is killed or proved
+equivalent. The list holds ``tmo_in``, ``tmo_bfg``, ``tmo_cnv`` and
+``tmo_csr``. ``tmo_out`` has no row yet.
+
+Test of a row
+~~~~~~~~~~~~~
+
+Each row names the lightest target that should catch its fault, and we choose
+it from the RTL before the row first runs. The light targets are in
+``dv/mutants/mutants.mk`` and reuse the commands of ``dv/tb/tb.mk`` and of the
+unit fragments, so they add no test of their own:
+
+* ``mutant_unit_in`` and ``mutant_unit_csr`` make one simulator run of the
+  unit testbench (under a second each);
+* ``mutant_unit_in_random_start`` and ``mutant_unit_csr_random_start`` do the
+  same from a random start state, for a dropped reset assignment;
+* ``mutant_tb_<test>`` runs one test of the top-level testbench on the full
+  build (about 6 s), for the rows of ``tmo_bfg`` and ``tmo_cnv``.
+
+A row keeps the test of its first run. A survivor's test changes only to an
+existing target that was seen to kill it, and the table's header says so.
+Each log is capped at 20 MiB (``MUTANT_LOG_LIMIT``).
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+A survivor that no test can catch is proved equivalent and listed with its
+reason in ``dv/mutants/equivalent.tsv``. ``dv/mutants/prove_equivalent.py``
+builds a miter of the mutated file's module, with the original and the
+mutant on the same inputs. Every register starts at any value, the reset is
+held in the first clock, and from then on every output must agree. SymbiYosys
+proves that for all clocks with ``abc pdr``. ``run_mutants.py`` runs the proof
+in place of the row's test every time, so an RTL change that makes the fault
+visible turns the row back into a failure (``not-proved``). A proof takes a
+few minutes on one core, so the proofs start first.
+
+The results of the current table are in ``dv/mutants/results.tsv``. Every row
+of the four units is killed by its test, except m09 and m11, which drop the
+reset of a register that is always loaded before it is read and are proved
+equivalent. No row is waived.

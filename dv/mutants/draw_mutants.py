@@ -12,7 +12,8 @@ INTRO = [
     "# Deliberate test bugs: each row is one changed RTL line, applied only to a",
     "# copy of the repository in build/mutants/<id>/ by run_mutants.py and run",
     "# against the test named in its row. A later draw only adds rows. A row",
-    "# leaves only when it does not build or its line is gone.",
+    "# leaves only when it does not build or its line is gone. A row follows its",
+    "# old text when edits above it move its line number.",
     "# Classes: control lines name a signal with a control word (valid, ready,",
     "# rst, lock, bank, count and the like, listed in draw_mutants.py), every",
     "# other line with logic is datapath.",
@@ -300,6 +301,20 @@ def mutate(text, operator, in_reset, rng):
     return code[:begin] + replacement + code[end:] + comment
 
 
+def locate(lines, row):
+    """Index in lines of the row's line. A row follows its old text, because
+    edits above it move its number: the copy nearest the drawn number wins,
+    and None means the text is gone or two copies are equally near."""
+    drawn = int(row["line"]) - 1
+    found = sorted((index for index, text in enumerate(lines) if text == row["old"]),
+                   key=lambda index: abs(index - drawn))
+    if not found:
+        return None
+    if len(found) > 1 and abs(found[0] - drawn) == abs(found[1] - drawn):
+        return None
+    return found[0]
+
+
 def read_table(path):
     header, rows = [], []
     if path.exists():
@@ -331,7 +346,12 @@ def main():
     header, rows = read_table(table)
     if not header:
         header = list(INTRO)
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = set()
+    for row in rows:
+        path = root / row["file"]
+        index = locate(path.read_text().splitlines(), row) if path.exists() else None
+        if index is not None:
+            taken.add((row["file"], str(index + 1)))
 
     candidates = {"control": [], "datapath": []}
     details = {}

@@ -2,6 +2,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -11,11 +12,16 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from draw_mutants import read_table  # noqa: E402
+from draw_mutants import locate, read_table  # noqa: E402
 
 # Only KILLED counts as caught. A mutant that does not build, whose line is
 # gone, that has no test target or that runs out of wall-clock time is not.
+# A light target of mutants.mk prints NO_BUILD_MARK when the simulator refused
+# the copy, so that a build error inside a test is not taken for a kill.
+NO_BUILD_MARK = "mutant: no build"
 KILLED = "killed"
+EQUIVALENT = "equivalent"
+NOT_PROVED = "not-proved"
 SURVIVED = "survived"
 NO_BUILD = "no-build"
 LINE_GONE = "line-gone"
@@ -53,13 +59,15 @@ def prepare(root, row, work):
         else:
             shutil.copy2(entry, work / entry.name)
     target = work / row["file"]
+    if not target.exists():
+        return None
     lines = target.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
-        return False
+    index = locate(lines, row)
+    if index is None:
+        return None
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
-    return True
+    return index + 1
 
 
 def run_one(root, row, timeout, keep):
@@ -73,31 +81,65 @@ def run_one(root, row, timeout, keep):
             shutil.rmtree(work, ignore_errors=True)
 
 
+def read_equivalent(path):
+    """Ids of the rows that are proved equivalent instead of tested."""
+    ids = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+                ids.add(line.split("\t")[0])
+    return ids
+
+
+def prove_one(root, row, timeout, table):
+    """Prove the mutant equivalent again, so that an RTL change that makes it
+    visible turns the row back into a survivor."""
+    base = root / "build" / "mutants" / row["id"]
+    base.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    command = [sys.executable, str(Path(__file__).resolve().parent / "prove_equivalent.py"),
+               "--root", str(root), "--table", table, "--id", row["id"],
+               "--out", "build/mutants/%s/proof" % row["id"], "--timeout", str(timeout)]
+    status = run(command, base / "proof.log", timeout=timeout + 60)
+    text = (base / "proof.log").read_text(errors="replace")
+    found = re.search(r"^prove: %s, \S+ line (\d+)," % row["id"], text, re.M)
+    line = found.group(1) if found else "-"
+    if status is None or "ran out of time" in text:
+        return row, TIMEOUT, line, time.time() - start
+    if "line of %s is gone" % row["id"] in text:
+        return row, LINE_GONE, line, time.time() - start
+    return row, EQUIVALENT if status == 0 else NOT_PROVED, line, time.time() - start
+
+
 def check_one(root, row, timeout, work):
     base = work.parent
     start = time.time()
-    if not prepare(root, row, work):
-        return row, LINE_GONE, 0.0
+    line = prepare(root, row, work)
+    if line is None:
+        return row, LINE_GONE, "-", 0.0
 
     # The copy must elaborate on its own before a failing test can count.
     filelist = work / "rtl" / "tmo_dpd.f"
     status = run(["slang", "--quiet", "--top", "tmo_dpd", "-F", str(filelist)],
                  base / "build.log", timeout=300)
     if status != 0:
-        return row, NO_BUILD, time.time() - start
+        return row, NO_BUILD, line, time.time() - start
 
     make = ["make", "--no-print-directory", "-C", str(work), row["test"]]
     if run(make[:1] + ["-n"] + make[1:], base / "plan.log", timeout=60) != 0:
-        return row, NO_TEST, time.time() - start
+        return row, NO_TEST, line, time.time() - start
 
     status = run(make, base / "test.log", timeout=timeout)
     if status is None:
         result = TIMEOUT
     elif status == 0:
         result = SURVIVED
+    elif any(text.startswith(NO_BUILD_MARK) for text in
+             (base / "test.log").read_text(errors="replace").splitlines()):
+        result = NO_BUILD
     else:
         result = KILLED
-    return row, result, time.time() - start
+    return row, result, line, time.time() - start
 
 
 def main():
@@ -109,6 +151,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep each copy after its run")
+    parser.add_argument("--results", default="build/mutants/results.tsv",
+                        help="results file below the root")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
+                        help="rows that are proved equivalent instead of tested")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -122,23 +168,37 @@ def main():
 
     out_dir = root / "build" / "mutants"
     out_dir.mkdir(parents=True, exist_ok=True)
+    equivalent = read_equivalent(root / args.equivalent)
+
+    def one(row):
+        if row["id"] in equivalent:
+            return prove_one(root, row, args.timeout, args.table)
+        return run_one(root, row, args.timeout, args.keep)
+
+    # Proofs take longest, so they start first.
+    chosen.sort(key=lambda row: row["id"] not in equivalent)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_one(root, row, args.timeout, args.keep), chosen))
+        results = list(pool.map(one, chosen))
+    results.sort(key=lambda result: result[0]["id"])
 
     counts = {}
-    with (out_dir / "results.tsv").open("w") as handle:
-        handle.write("id\tunit\ttest\tresult\tseconds\n")
-        for row, result, seconds in results:
+    results_file = root / args.results
+    results_file.parent.mkdir(parents=True, exist_ok=True)
+    with results_file.open("w") as handle:
+        handle.write("id\tunit\tfile\tline\ttest\tresult\tseconds\n")
+        for row, result, line, seconds in results:
             counts[result] = counts.get(result, 0) + 1
-            line = "%s\t%s\t%s\t%s\t%.0f" % (row["id"], row["unit"], row["test"], result, seconds)
-            handle.write(line + "\n")
-            print(line.replace("\t", "  "))
+            text = "%s\t%s\t%s\t%s\t%s\t%s\t%.0f" % (
+                row["id"], row["unit"], row["file"], line, row["test"], result, seconds)
+            handle.write(text + "\n")
+            print(text.replace("\t", "  "))
     killed = counts.get(KILLED, 0)
-    print("%d killed, %d not killed (%s)" % (
-        killed, len(results) - killed,
-        ", ".join("%s %d" % (key, value) for key, value in sorted(counts.items()) if key != KILLED)
-        or "none"))
-    sys.exit(0 if killed == len(results) else 1)
+    proved = counts.get(EQUIVALENT, 0)
+    print("%d killed, %d not killed (%s), %d proved equivalent" % (
+        killed, len(results) - killed - proved,
+        ", ".join("%s %d" % (key, value) for key, value in sorted(counts.items())
+                  if key not in (KILLED, EQUIVALENT)) or "none", proved))
+    sys.exit(0 if killed + proved == len(results) else 1)
 
 
 if __name__ == "__main__":
