@@ -8,7 +8,8 @@ PNR_EXE ?= laypnr
 LEC_EXE ?= eqcheck
 
 # Executables that the CI machine must already hold.
-TMO_TOOLS := $(SIM_EXE) $(SYN_EXE) verilator slang verible-verilog-lint verible-verilog-format
+TMO_TOOLS := $(SIM_EXE) $(SYN_EXE) verilator slang verible-verilog-lint verible-verilog-format \
+  yosys sby
 
 # SIMULATION
 # $(call tmo_sim,FILELISTS,SOURCES,TOP,SEED,EXTRA)
@@ -19,6 +20,14 @@ tmo_sim = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) $(5)
 # $(call tmo_sim_rand,FILELISTS,SOURCES,TOP,SEED,MODULE,EXTRA)
 tmo_sim_rand = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
+
+# Status of a run: $(call tmo_sim_status,FILE) gives the options that write
+# it to FILE, and $(call tmo_sim_refused,FILE) is a shell test that holds when
+# the sources did not build. FILE then starts with "refused", and with "ran"
+# once the run started. A run killed from outside (a file size limit) leaves
+# no status, which counts as built.
+tmo_sim_status = --status $(1)
+tmo_sim_refused = [ "$$(head -n 1 $(1) 2>/dev/null | cut -d ' ' -f 1)" = refused ]
 
 # SYNTHESIS LINT
 # $(call tmo_elab,FILELIST,TOP,PARAMS,LOG)
