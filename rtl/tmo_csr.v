@@ -31,6 +31,7 @@ module tmo_csr #(
     output wire [23:0] csr_shift,
     output wire [ 7:0] csr_txon_dly,
     output wire [63:0] csr_sync_load,
+    output wire        csr_gain_wr,
     // swap queue
     output wire        csr_push_req,
     output wire        csr_push_bank,
@@ -153,6 +154,7 @@ module tmo_csr #(
   reg                 push_req_q;
   reg                 push_bank_q;
   reg                 flush_q;
+  reg                 gain_wr_q;  // OUT_GAIN written, for the capture's GAIN_WR rule
   reg                 cf_we_q;
   reg                 cf_bank_q;
   reg  [  TERM_W-1:0] cf_addr_q;
@@ -279,7 +281,9 @@ module tmo_csr #(
       shift_q    <= {SHIFT_W{1'b0}};
       sync_lo_q  <= {HALF_W{1'b0}};
       sync_hi_q  <= {HALF_W{1'b0}};
+      gain_wr_q  <= 1'b0;
     end else begin
+      gain_wr_q <= wr_gain;
       if (wr_ctrl) begin
         ctrl_q <= (ctrl_q & wr_keep[CTRL_W-1:0]) | wr_set[CTRL_W-1:0];
       end
@@ -607,6 +611,7 @@ module tmo_csr #(
   assign csr_push_bank  = push_bank_q;
   assign csr_push_idx   = {swap_idx_hi_q, swap_idx_lo_q};
   assign csr_flush_host = flush_q;
+  assign csr_gain_wr    = gain_wr_q;
   assign csr_cf_we      = cf_we_q;
   assign csr_cf_bank    = cf_bank_q;
   assign csr_cf_addr    = cf_addr_q;

@@ -54,6 +54,7 @@ module tb_tmo_csr #(
   wire [23:0] csr_shift;
   wire [7:0] csr_txon_dly;
   wire [63:0] csr_sync_load;
+  wire        csr_gain_wr;
   wire csr_push_req;
   wire csr_push_bank;
   wire [63:0] csr_push_idx;
@@ -128,6 +129,7 @@ module tb_tmo_csr #(
       .csr_shift       (csr_shift),
       .csr_txon_dly    (csr_txon_dly),
       .csr_sync_load   (csr_sync_load),
+      .csr_gain_wr     (csr_gain_wr),
       .csr_push_req    (csr_push_req),
       .csr_push_bank   (csr_push_bank),
       .csr_push_idx    (csr_push_idx),
@@ -339,6 +341,7 @@ module tb_tmo_csr #(
   logic [STATUS_W-1:0] sh_irq_en;
   logic [7:0] sh_txon;
   logic [15:0] sh_gain;
+  logic        sh_gain_wr;  // OUT_GAIN written at the previous edge
   logic [23:0] sh_shift;
   logic [31:0] sh_sync_lo;
   logic [31:0] sh_sync_hi;
@@ -479,6 +482,7 @@ module tb_tmo_csr #(
     sh_irq_en = '0;
     sh_txon = '0;
     sh_gain = TMO_GAIN_RESET[15:0];
+    sh_gain_wr = 1'b0;
     sh_shift = '0;
     sh_sync_lo = '0;
     sh_sync_hi = '0;
@@ -547,8 +551,9 @@ module tb_tmo_csr #(
       tally(t_settings,
             csr_tx_en == sh_ctrl[TMO_CTRL_TX_EN] && csr_bypass == sh_ctrl[TMO_CTRL_BYPASS] &&
             csr_gain == sh_gain && csr_shift == sh_shift && csr_txon_dly == sh_txon &&
-            csr_sync_load == {sh_sync_hi, sh_sync_lo},
+            csr_sync_load == {sh_sync_hi, sh_sync_lo} && csr_gain_wr == sh_gain_wr,
             "setting outputs differ from the registers");
+      sh_gain_wr = 1'b0;
       irq_exp = |(sh_status & sh_irq_en);
       irq_hist[2] = irq_hist[1];
       irq_hist[1] = irq_hist[0];
@@ -698,7 +703,10 @@ module tb_tmo_csr #(
             TMO_REG_STATUS: clear = STATUS_W'(merge('0, wdata, wstrb));
             TMO_REG_IRQ_EN: sh_irq_en = STATUS_W'(merge({19'd0, sh_irq_en}, wdata, wstrb));
             TMO_REG_TXON_DLY: sh_txon = 8'(merge({24'd0, sh_txon}, wdata, wstrb));
-            TMO_REG_OUT_GAIN: sh_gain = 16'(merge({16'd0, sh_gain}, wdata, wstrb));
+            TMO_REG_OUT_GAIN: begin
+              sh_gain = 16'(merge({16'd0, sh_gain}, wdata, wstrb));
+              sh_gain_wr = 1'b1;
+            end
             TMO_REG_SHIFT: sh_shift = 24'(merge({8'd0, sh_shift}, wdata, wstrb));
             TMO_REG_SYNC_LOAD_LO: sh_sync_lo = merge(sh_sync_lo, wdata, wstrb);
             TMO_REG_SYNC_LOAD_HI: sh_sync_hi = merge(sh_sync_hi, wdata, wstrb);
