@@ -2,16 +2,44 @@
 module tmo_adp_none (
     input  wire        clk,
     input  wire        rst_n,
+    // observation
     input  wire        s_axis_obs_tvalid,
     output wire        s_axis_obs_tready,
     input  wire [63:0] s_axis_obs_tdata,
+    // window
     input  wire        csr_adp_wr,
     input  wire        csr_adp_rd,
+    input  wire [ 7:0] csr_adp_addr,
+    input  wire [31:0] csr_adp_wdata,
     output wire        adp_ack,
     output wire [31:0] adp_rdata,
     output wire        adp_err,
     output wire        adp_busy,
     output wire [ 4:0] adp_events,
+    input  wire        csr_gain_wr,
+    // stage 1
+    input  wire        in_valid_s1,
+    input  wire [63:0] in_data_s1,
+    input  wire [63:0] in_idx_s1,
+    input  wire [ 1:0] in_bank_s1,
+    input  wire [ 1:0] in_byp_s1,
+    input  wire [ 1:0] in_txon_s1,
+    input  wire        in_txen_s1,
+    input  wire        in_gap_s1,
+    input  wire        in_sync_s1,
+    input  wire [23:0] in_shift_s1,
+    // queue and banks
+    input  wire [63:0] in_count,
+    input  wire [ 1:0] in_bank_lock,
+    input  wire        in_draining,
+    input  wire [ 2:0] in_swq_count,
+    input  wire        in_push_busy,
+    input  wire        in_sync_busy,
+    input  wire        in_ev_fire,
+    input  wire [ 1:0] in_ev_fire_src,
+    input  wire        in_ev_sync_moved,
+    input  wire        in_eng_push_done,
+    input  wire        in_eng_push_ok,
     output wire        eng_push_req,
     output wire        eng_push_bank,
     output wire [63:0] eng_push_idx,
@@ -24,7 +52,9 @@ module tmo_adp_none (
     output wire [17:0] eng_cf_im,
     output wire        eng_cf_rd_req,
     output wire        eng_cf_rd_bank,
-    output wire [ 5:0] eng_cf_rd_addr
+    output wire [ 5:0] eng_cf_rd_addr,
+    input  wire        cnv_eng_rd_valid,
+    input  wire [35:0] cnv_eng_rd_data
 );
 
   reg obs_ready;
@@ -61,7 +91,36 @@ module tmo_adp_none (
   assign eng_cf_rd_bank    = 1'b0;
   assign eng_cf_rd_addr    = 6'd0;
 
-  // Observation data is not used in this build.
-  wire unused_obs = ^{s_axis_obs_tvalid, s_axis_obs_tdata};
+  // The transmit path's signals for the engine have no reader in this build.
+  wire unused_inputs = ^{
+    s_axis_obs_tvalid,
+    s_axis_obs_tdata,
+    csr_adp_addr,
+    csr_adp_wdata,
+    csr_gain_wr,
+    in_valid_s1,
+    in_data_s1,
+    in_idx_s1,
+    in_bank_s1,
+    in_byp_s1,
+    in_txon_s1,
+    in_txen_s1,
+    in_gap_s1,
+    in_sync_s1,
+    in_shift_s1,
+    in_count,
+    in_bank_lock,
+    in_draining,
+    in_swq_count,
+    in_push_busy,
+    in_sync_busy,
+    in_ev_fire,
+    in_ev_fire_src,
+    in_ev_sync_moved,
+    in_eng_push_done,
+    in_eng_push_ok,
+    cnv_eng_rd_valid,
+    cnv_eng_rd_data
+  };
 
 endmodule

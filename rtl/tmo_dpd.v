@@ -43,7 +43,6 @@ module tmo_dpd #(
   `include "tmo_defs.vh"
 
   localparam integer LANES = TMO_LANES;
-  localparam integer ADP_BUILT = 0;  // adaptation units not yet attached
   localparam integer TERMS_W = LANES * TMO_TERMS_MAX * TMO_TERM_W;
 
   // RESET
@@ -56,6 +55,7 @@ module tmo_dpd #(
   wire [       23:0] csr_shift;
   wire [        7:0] csr_txon_dly;
   wire [       63:0] csr_sync_load;
+  wire               csr_gain_wr;
 
   // SWAP QUEUE
   wire               csr_push_req;
@@ -274,7 +274,7 @@ module tmo_dpd #(
 
   tmo_csr #(
       .CROSS_EN(CROSS_EN),
-      .ADP_EN  (ADP_BUILT)
+      .ADP_EN  (ADP_EN)
   ) u_csr (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -302,6 +302,7 @@ module tmo_dpd #(
       .csr_shift       (csr_shift),
       .csr_txon_dly    (csr_txon_dly),
       .csr_sync_load   (csr_sync_load),
+      .csr_gain_wr     (csr_gain_wr),
       .csr_push_req    (csr_push_req),
       .csr_push_bank   (csr_push_bank),
       .csr_push_idx    (csr_push_idx),
@@ -346,35 +347,118 @@ module tmo_dpd #(
   );
 
   // ADAPTATION SIDE
-  // The capture, alignment and LMS units attach here behind ADP_EN. Until they
-  // are built, the engine ports rest and the observation stream is taken and
-  // dropped, so FEATURES reports no adaptation in every build.
-  tmo_adp_none u_adp_none (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .s_axis_obs_tvalid(s_axis_obs_tvalid),
-      .s_axis_obs_tready(s_axis_obs_tready),
-      .s_axis_obs_tdata (s_axis_obs_tdata),
-      .csr_adp_wr       (csr_adp_wr),
-      .csr_adp_rd       (csr_adp_rd),
-      .adp_ack          (adp_ack),
-      .adp_rdata        (adp_rdata),
-      .adp_err          (adp_err),
-      .adp_busy         (adp_busy),
-      .adp_events       (adp_events),
-      .eng_push_req     (eng_push_req),
-      .eng_push_bank    (eng_push_bank),
-      .eng_push_idx     (eng_push_idx),
-      .eng_push_revert  (eng_push_revert),
-      .eng_flush        (eng_flush),
-      .eng_cf_we        (eng_cf_we),
-      .eng_cf_bank      (eng_cf_bank),
-      .eng_cf_addr      (eng_cf_addr),
-      .eng_cf_re        (eng_cf_re),
-      .eng_cf_im        (eng_cf_im),
-      .eng_cf_rd_req    (eng_cf_rd_req),
-      .eng_cf_rd_bank   (eng_cf_rd_bank),
-      .eng_cf_rd_addr   (eng_cf_rd_addr)
-  );
+  generate
+    if (ADP_EN != 0) begin : g_adp
+      tmo_adp #(
+          .CROSS_EN(CROSS_EN)
+      ) u_adp (
+          .clk(clk),
+          .rst_n(rst_sync_n),
+          .s_axis_obs_tvalid(s_axis_obs_tvalid),
+          .s_axis_obs_tready(s_axis_obs_tready),
+          .s_axis_obs_tdata(s_axis_obs_tdata),
+          .csr_adp_wr(csr_adp_wr),
+          .csr_adp_rd(csr_adp_rd),
+          .csr_adp_addr(csr_adp_addr),
+          .csr_adp_wdata(csr_adp_wdata),
+          .adp_ack(adp_ack),
+          .adp_rdata(adp_rdata),
+          .adp_err(adp_err),
+          .adp_busy(adp_busy),
+          .adp_events(adp_events),
+          .csr_gain_wr(csr_gain_wr),
+          .in_valid_s1(in_valid_s1),
+          .in_data_s1(in_data_s1),
+          .in_idx_s1(in_idx_s1),
+          .in_bank_s1(in_bank_s1),
+          .in_byp_s1(in_byp_s1),
+          .in_txon_s1(in_txon_s1),
+          .in_txen_s1(in_txen_s1),
+          .in_gap_s1(in_gap_s1),
+          .in_sync_s1(in_sync_s1),
+          .in_shift_s1(in_shift_s1),
+          .in_count(in_count),
+          .in_bank_lock(in_bank_lock),
+          .in_draining(in_draining),
+          .in_swq_count(in_swq_count),
+          .in_push_busy(in_push_busy),
+          .in_sync_busy(in_sync_busy),
+          .in_ev_fire(in_ev_fire),
+          .in_ev_fire_src(in_ev_fire_src),
+          .in_ev_sync_moved(in_ev_sync_moved),
+          .in_eng_push_done(in_eng_push_done),
+          .in_eng_push_ok(in_eng_push_ok),
+          .eng_push_req(eng_push_req),
+          .eng_push_bank(eng_push_bank),
+          .eng_push_idx(eng_push_idx),
+          .eng_push_revert(eng_push_revert),
+          .eng_flush(eng_flush),
+          .eng_cf_we(eng_cf_we),
+          .eng_cf_bank(eng_cf_bank),
+          .eng_cf_addr(eng_cf_addr),
+          .eng_cf_re(eng_cf_re),
+          .eng_cf_im(eng_cf_im),
+          .eng_cf_rd_req(eng_cf_rd_req),
+          .eng_cf_rd_bank(eng_cf_rd_bank),
+          .eng_cf_rd_addr(eng_cf_rd_addr),
+          .cnv_eng_rd_valid(cnv_eng_rd_valid),
+          .cnv_eng_rd_data(cnv_eng_rd_data)
+      );
+    end else begin : g_no_adp
+      tmo_adp_none u_adp_none (
+          .clk(clk),
+          .rst_n(rst_sync_n),
+          .s_axis_obs_tvalid(s_axis_obs_tvalid),
+          .s_axis_obs_tready(s_axis_obs_tready),
+          .s_axis_obs_tdata(s_axis_obs_tdata),
+          .csr_adp_wr(csr_adp_wr),
+          .csr_adp_rd(csr_adp_rd),
+          .csr_adp_addr(csr_adp_addr),
+          .csr_adp_wdata(csr_adp_wdata),
+          .adp_ack(adp_ack),
+          .adp_rdata(adp_rdata),
+          .adp_err(adp_err),
+          .adp_busy(adp_busy),
+          .adp_events(adp_events),
+          .csr_gain_wr(csr_gain_wr),
+          .in_valid_s1(in_valid_s1),
+          .in_data_s1(in_data_s1),
+          .in_idx_s1(in_idx_s1),
+          .in_bank_s1(in_bank_s1),
+          .in_byp_s1(in_byp_s1),
+          .in_txon_s1(in_txon_s1),
+          .in_txen_s1(in_txen_s1),
+          .in_gap_s1(in_gap_s1),
+          .in_sync_s1(in_sync_s1),
+          .in_shift_s1(in_shift_s1),
+          .in_count(in_count),
+          .in_bank_lock(in_bank_lock),
+          .in_draining(in_draining),
+          .in_swq_count(in_swq_count),
+          .in_push_busy(in_push_busy),
+          .in_sync_busy(in_sync_busy),
+          .in_ev_fire(in_ev_fire),
+          .in_ev_fire_src(in_ev_fire_src),
+          .in_ev_sync_moved(in_ev_sync_moved),
+          .in_eng_push_done(in_eng_push_done),
+          .in_eng_push_ok(in_eng_push_ok),
+          .eng_push_req(eng_push_req),
+          .eng_push_bank(eng_push_bank),
+          .eng_push_idx(eng_push_idx),
+          .eng_push_revert(eng_push_revert),
+          .eng_flush(eng_flush),
+          .eng_cf_we(eng_cf_we),
+          .eng_cf_bank(eng_cf_bank),
+          .eng_cf_addr(eng_cf_addr),
+          .eng_cf_re(eng_cf_re),
+          .eng_cf_im(eng_cf_im),
+          .eng_cf_rd_req(eng_cf_rd_req),
+          .eng_cf_rd_bank(eng_cf_rd_bank),
+          .eng_cf_rd_addr(eng_cf_rd_addr),
+          .cnv_eng_rd_valid(cnv_eng_rd_valid),
+          .cnv_eng_rd_data(cnv_eng_rd_data)
+      );
+    end
+  endgenerate
 
 endmodule

@@ -158,6 +158,7 @@ class Bench {
   Bench(const CaseConfig &cfg, std::unique_ptr<VerilatedContext> ctx)
       : cfg_(cfg), ctx_(std::move(ctx)), top_(new Vtmo_dpd(ctx_.get())), dmodel_(cfg.cross != 0) {
     tmo_model_init(cfg.cross, 1);
+    tmo_model_adp_built(1);
     gap_rng_.seed(cfg.seed);
   }
   ~Bench() { top_->final(); }

@@ -13,9 +13,6 @@ TB_MODEL     := $(addprefix $(TB_ROOT)/dv/model/, \
   tmo_model.cpp tmo_block_model.cpp tmo_datapath.cpp tmo_swapq.cpp tmo_div_model.cpp \
   tmo_cap_model.cpp tmo_aln_model.cpp tmo_lms_model.cpp tmo_adp_model.cpp)
 
-# The model is told what the block reports in FEATURES. The adaptation units
-# are not attached yet, so every build reports none.
-TB_MODEL_ADP ?= 0
 
 # TESTS AND BUILDS
 TB_TESTS := regs rw_same swap_odd swap_wrap push_order sync_jump sync_reload \
@@ -31,7 +28,7 @@ TB_PARAMS_nocross := CROSS_EN=0 ADP_EN=1
 TB_PARAMS_noadp   := CROSS_EN=1 ADP_EN=0
 
 tb_seed = $(or $(TB_SEED_$(1)),$(TB_SEED))
-tb_plusargs = +TEST=$(1) +SEED=$(call tb_seed,$(1)) +MODEL_ADP=$(TB_MODEL_ADP)
+tb_plusargs = +TEST=$(1) +SEED=$(call tb_seed,$(1))
 tb_args = $(addprefix -G,$(TB_PARAMS_$(1))) $(call tb_plusargs,$(2))
 
 TB_RUNS := $(foreach sim,sim vl, \

@@ -78,6 +78,7 @@ class tb_env;
     end
 
     tmo_model_init(cross_en, model_adp);
+    tmo_model_adp_built(model_adp);
     vif.rst_n = 1'b0;
     vif.s_axis_tx_tvalid = 1'b0;
     vif.s_axis_tx_tdata = '0;

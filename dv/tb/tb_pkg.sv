@@ -43,6 +43,7 @@ package tb_pkg;
     input int adp_en
   );
   import "DPI-C" function void tmo_model_reset();
+  import "DPI-C" function void tmo_model_adp_built(int built);
   import "DPI-C" function void tmo_model_edge(
     input int              tx_valid,
     input longint unsigned tx_data,

@@ -9,20 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'TMO_*"
 // synchronizer's purpose, not a mixed reset.
 lint_off -rule SYNCASYNCNET -file "*/tmo_rst_sync.v"
 
-// ADP_EN selects the adaptation units, which are not attached yet, so the top
-// holds it unread until they are.
-lint_off -rule UNUSEDPARAM -file "*/tmo_dpd.v" -match "*not used: 'ADP_EN'"
-
-// These stage-1 tags, engine acknowledgements and window fields feed the
-// capture, alignment and LMS units, which are not attached yet.
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_sync_s1'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_idx_s1'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_gap_s1'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_ev_fire_src'"
+// tmo_in reports the bank of each fired swap beside its source, and no unit
+// reads the bank, since the engine learns its banks from the capture.
 lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_ev_fire_bank'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_eng_push_ok'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'in_eng_push_done'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'csr_adp_wdata'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'csr_adp_addr'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'cnv_eng_rd_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*/tmo_dpd.v" -match "*not used: 'cnv_eng_rd_data'"
