@@ -13,7 +13,9 @@ LMS_SEED      ?= 1
 LMS_PLUSARGS   = +seed=$(LMS_SEED)
 LMS_TIMESCALE := --timescale 1ns/1ps
 LMS_VERILATOR ?= verilator
-LMS_VL_FLAGS  ?=
+# The testbench's C++ takes over ten minutes to compile with optimization and
+# runs in under a second, so it is built without.
+LMS_VL_FLAGS  ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # A run that loops on a failed assertion stops when its log reaches this size
 # (KiB), so it cannot fill the disk.
