@@ -93,3 +93,61 @@ nmse: $(HARNESS_EXES) $(HARNESS_INPUTS)
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0 && test $$pass -gt 0
+
+# CLOSED LOOP AND DELAY SWEEP
+# The loop harness runs the block with a behavioural amplifier and an
+# observation receiver around it. The DUT is the Verilator build (rtl) or the
+# bit-true model alone (model), chosen with LOOP_DUT.
+LOOP_BUILD   := $(BUILD_DIR)/loop
+LOOP_SOURCES := $(addprefix $(HARNESS_SRC)/,tmo_loop.cpp tmo_pa.cpp tmo_obs.cpp)
+LOOP_HEADERS := $(addprefix $(HARNESS_SRC)/,tmo_pa.h tmo_obs.h)
+LOOP_DUT     ?= rtl
+LOOP_FLAGS   ?=
+ADAPT_BLOCKS ?= 20
+ADAPT_CASES  := adapt_1c adapt_4c
+DELAY_CASES  := delay_1c delay_4c
+
+.PHONY: loop-build loop-self-test adapt adapt-short delay
+
+# About a minute each on the RTL, both carrier layouts side by side.
+TEST_TARGETS += adapt delay
+
+$(LOOP_BUILD)/model/tmo_loop: $(LOOP_SOURCES) $(LOOP_HEADERS) $(MODEL_SOURCES) $(MODEL_HEADERS) $(REGS_HEADER)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXX_FLAGS_HARNESS) -Wall -Wextra -I$(MODEL_SRC) -I$(REGS_INCLUDE) -I$(HARNESS_SRC) -o $@ \
+	  $(LOOP_SOURCES) $(MODEL_SOURCES)
+
+$(LOOP_BUILD)/rtl/tmo_loop: $(LOOP_SOURCES) $(LOOP_HEADERS) $(HARNESS_SRC)/tmo_loop.vlt $(MODEL_SOURCES) \
+    $(MODEL_HEADERS) $(REGS_HEADER) $(RTL_INPUTS)
+	@mkdir -p $(dir $@)
+	verilator --cc --exe --build --vpi -j $(HARNESS_JOBS) --top-module tmo_dpd --Mdir $(dir $@) \
+	  $(HARNESS_SRC)/tmo_loop.vlt -F $(RTL_FILELIST) -GCROSS_EN=1 -GADP_EN=1 \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique $(HARNESS_VFLAGS) \
+	  -CFLAGS "$(CXX_FLAGS_HARNESS) -DTMO_LOOP_RTL -I$(MODEL_SRC) -I$(REGS_INCLUDE) -I$(HARNESS_SRC)" \
+	  -MAKEFLAGS "OPT_FAST=-O2" -o tmo_loop $(LOOP_SOURCES) $(MODEL_SOURCES) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; echo "loop: the Verilator build failed"; exit 1; }
+
+loop-build: $(LOOP_BUILD)/model/tmo_loop $(LOOP_BUILD)/rtl/tmo_loop
+
+$(LOOP_BUILD)/%.s16: $(CASE_SRC)/%.case $(PY_SRC)/ofdm.py
+	@mkdir -p $(dir $@)
+	python3 $(PY_SRC)/ofdm.py --case $< --out $@
+
+loop-self-test: $(LOOP_BUILD)/model/tmo_loop
+	$< --self-test
+
+# Both carrier layouts run side by side, and the last line counts them.
+adapt: $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop $(LOOP_BUILD)/model/tmo_loop $(ADAPT_CASES:%=$(LOOP_BUILD)/%.s16)
+	$(LOOP_BUILD)/model/tmo_loop --self-test
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop --dut $(LOOP_DUT) \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --blocks $(ADAPT_BLOCKS) $(LOOP_FLAGS) $(ADAPT_CASES)
+
+# Three blocks with weaker targets, for a quick check of the whole loop.
+adapt-short: $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop $(ADAPT_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop --dut $(LOOP_DUT) \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --blocks 3 --nmse-max -35 --acpr-gain 10 --tag short \
+	  $(LOOP_FLAGS) $(ADAPT_CASES)
+
+delay: $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop $(DELAY_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop --dut $(LOOP_DUT) \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) $(LOOP_FLAGS) $(DELAY_CASES)

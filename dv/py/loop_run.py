@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+import argparse
+import contextlib
+import io
+import os
+import subprocess
+import sys
+import time
+
+import adapt_metrics
+
+LOG_TAIL = 40
+
+
+def case_keys(path):
+    keys = {}
+    with open(path) as f:
+        for line in f:
+            words = line.split("#", 1)[0].split()
+            if words:
+                keys.setdefault(words[0], words[1:])
+    return keys
+
+
+def tail(path, lines):
+    with open(path, errors="replace") as f:
+        text = f.read().splitlines()
+    return text[-lines:]
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Run closed-loop and delay cases side by side and judge them")
+    parser.add_argument("cases", nargs="+")
+    parser.add_argument("--exe", required=True)
+    parser.add_argument("--dut", default="rtl", choices=["rtl", "model"])
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--blocks", type=int, help="capture blocks of an adaptation case")
+    parser.add_argument("--nmse-max", type=float, default=-40.0)
+    parser.add_argument("--acpr-gain", type=float, default=15.0)
+    parser.add_argument("--no-lockstep", action="store_true", help="do not step the model beside the RTL")
+    parser.add_argument("--tag", default="", help="suffix of the run folders")
+    parser.add_argument("--arm-signal", help="VPI name of the capture arm pulse, for the lockstep model")
+    args = parser.parse_args(argv)
+
+    runs = []
+    for name in args.cases:
+        case = os.path.join(args.case_dir, name + ".case")
+        rundir = os.path.join(args.build, "%s-%s%s" % (name, args.dut, "-" + args.tag if args.tag else ""))
+        os.makedirs(rundir, exist_ok=True)
+        for old in os.listdir(rundir):
+            os.remove(os.path.join(rundir, old))
+        cmd = [args.exe, "--case", case, "--input", os.path.join(args.build, name + ".s16"),
+               "--dut", args.dut, "--outdir", rundir]
+        if args.blocks is not None:
+            cmd += ["--blocks", str(args.blocks)]
+        if args.no_lockstep:
+            cmd += ["--no-lockstep"]
+        if args.arm_signal:
+            cmd += ["--arm-signal", args.arm_signal]
+        log = open(os.path.join(rundir, "run.log"), "w")
+        runs.append((name, case, rundir, subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT), log,
+                     time.time()))
+
+    ends = {}
+    while len(ends) < len(runs):
+        for name, case, rundir, proc, log, start in runs:
+            if name not in ends and proc.poll() is not None:
+                log.close()
+                ends[name] = time.time() - start
+        time.sleep(0.2)
+    finished = [(name, case, rundir, proc.returncode, ends[name]) for name, case, rundir, proc, _, _ in runs]
+
+    passed = failed = 0
+    for name, case, rundir, code, seconds in finished:
+        print("==== %s on the %s: exit %d, %.1f s wall" % (name, args.dut, code, seconds))
+        for line in tail(os.path.join(rundir, "run.log"), LOG_TAIL):
+            print(line)
+        ok = code == 0
+        keys = case_keys(case)
+        if "sweep" not in keys:
+            blocks = args.blocks if args.blocks is not None else int(keys.get("blocks", ["20"])[0])
+            out = io.StringIO()
+            with contextlib.redirect_stdout(out):
+                metric_code = adapt_metrics.main([rundir, "--carriers", keys["carriers"][0], "--blocks", str(blocks),
+                                                  "--nmse-max", str(args.nmse_max),
+                                                  "--acpr-gain", str(args.acpr_gain)])
+            print(out.getvalue(), end="")
+            with open(os.path.join(rundir, "metrics.log"), "w") as f:
+                f.write(out.getvalue())
+            ok = ok and metric_code == 0
+        with open(os.path.join(rundir, "result"), "w") as f:
+            f.write("PASS\n" if ok else "FAIL\n")
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
