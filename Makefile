@@ -114,7 +114,7 @@ $(ELAB_TARGETS): elab-%:
 # SYNTHESIS
 SYNTH_BUILD ?= full
 
-SYNTH_UNITS ?= tmo_in tmo_bfg tmo_cnv tmo_out tmo_csr
+SYNTH_UNITS ?= tmo_in tmo_bfg tmo_cnv tmo_out tmo_csr tmo_cap tmo_aln tmo_lms tmo_div
 SYNTH_DIR   := $(BUILD_DIR)/synth
 
 # The flat build gives the netlist and its figures. Keeping the units apart

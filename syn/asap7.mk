@@ -22,8 +22,10 @@ BC_NLDM_LIB_FILES := \
   $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
   $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
 
-# Macros of the RAM wrapper go last, once the capture RAMs are built.
-ADDITIONAL_LIBS ?=
+# The capture RAMs map to the platform's 2,048 x 39 macro, whose library goes
+# last.
+ADDITIONAL_LIBS ?= $(LIB_DIR)/fakeram7_2048x39.lib
+SYNTH_DEFINES   ?= TMO_RAM_MACRO=1
 WC_LIB_FILES    := $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 BC_LIB_FILES    := $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
