@@ -62,6 +62,9 @@ foreach dir $incdirs {
 foreach param [env_or TMO_PARAMS ""] {
   lappend read_args -parameter $param
 }
+foreach define [env_or TMO_DEFINES ""] {
+  lappend read_args -define $define
+}
 read_rtl {*}$read_args {*}$sources
 if {$keep ne ""} {
   set_keep_hierarchy $keep

@@ -55,7 +55,7 @@ tmo_synth = mkdir -p $(4) && \
   TMO_LIBS='$(WC_LIB_FILES)' TMO_DONT_USE='$(DONT_USE_CELLS)' \
   TMO_TIEHI='$(TIEHI_CELL_AND_PORT)' TMO_TIELO='$(TIELO_CELL_AND_PORT)' \
   TMO_SDC='$(SDC_FILE)' TMO_PERIOD='$(CLOCK_PERIOD)' TMO_THREADS='$(SYNTH_THREADS)' \
-  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_KEEP='$(5)' \
+  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' \
   $(SYN_EXE) $(TOOLS_DIR)synth.tcl > $(4)/synth.log 2>&1 \
   || { tail -n 40 $(4)/synth.log; echo "synth: failed, log in $(4)/synth.log"; exit 1; } ; \
   { echo; sed -n -E \
