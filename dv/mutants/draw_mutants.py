@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import fnmatch
 import hashlib
 import random
 import re
@@ -230,8 +231,10 @@ def eligible_lines(path):
 
 
 def unit_files(rtl, units):
-    """Map each RTL file to the unit whose tree instantiates it. A module
-    that several units instantiate (a shared wrapper) belongs to none."""
+    """Map each RTL file to the unit whose tree instantiates it. A unit that
+    sits inside another unit's tree keeps its own files, so the innermost
+    unit wins. A module that several units instantiate side by side (a shared
+    wrapper) belongs to none."""
     modules = {}
     for path in sorted(rtl.glob("*.v")):
         for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M):
@@ -241,7 +244,7 @@ def unit_files(rtl, units):
         code = "\n".join(split_comment(line)[0] for line in path.read_text().splitlines())
         found = re.findall(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", code, re.M)
         children[name] = {child for child in found if child in modules and child != name}
-    owners = {}
+    trees = {}
     for unit in units:
         stack, seen = [unit], set()
         while stack:
@@ -250,8 +253,15 @@ def unit_files(rtl, units):
                 continue
             seen.add(name)
             stack.extend(children[name])
+        trees[unit] = seen
+    owners = {}
+    for unit, seen in trees.items():
         for name in seen:
             owners.setdefault(modules[name], set()).add(unit)
+    for path, owner in owners.items():
+        outer = {unit for unit in owner
+                 if any(other != unit and other in trees[unit] for other in owner)}
+        owner -= outer
     return {path: next(iter(owner)) for path, owner in owners.items() if len(owner) == 1}
 
 
@@ -334,6 +344,8 @@ def main():
     parser.add_argument("--rtl", default="rtl", help="RTL folder below the root")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", required=True, help="units to draw from")
+    parser.add_argument("--files", default="",
+                        help="file name patterns that limit the draw (tmo_cap*.v)")
     parser.add_argument("--count", type=int, required=True, help="rows, half of each class")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--note", default="", help="header note for this draw")
@@ -356,7 +368,10 @@ def main():
     candidates = {"control": [], "datapath": []}
     details = {}
     owners = unit_files(root / args.rtl, units)
+    patterns = args.files.split()
     for path in sorted(owners):
+        if patterns and not any(fnmatch.fnmatch(path.name, pattern) for pattern in patterns):
+            continue
         unit = owners[path]
         relative = path.relative_to(root).as_posix()
         for number, text, line_class, in_reset in eligible_lines(path):

@@ -37,6 +37,7 @@ $(MUTANT_TB_TARGETS): mutant_tb_%:
 
 # UNIT TESTBENCHES
 .PHONY: mutant_unit_in mutant_unit_in_random_start mutant_unit_csr mutant_unit_csr_random_start
+.PHONY: mutant_unit_aln mutant_unit_lms mutant_unit_lms_core mutant_unit_lms_core_random_start
 
 mutant_unit_in:
 	$(call mutant_run,unit_in,$(call tmo_sim,$(IN_FILES),,tb_tmo_in,$(IN_SEED),$(IN_TIMESCALE) $(IN_PLUSARGS)))
@@ -53,3 +54,19 @@ mutant_unit_csr:
 mutant_unit_csr_random_start:
 	$(call mutant_run,unit_csr_random_start,$(call tmo_sim_rand,$(CSR_FILES),$(CSR_TB),tb_tmo_csr,$(CSR_SEED),tmo_csr,$(CSR_TIMESCALE)))
 	$(call mutant_verdict,unit_csr_random_start,$(MUTANT_UNIT_PASS))
+
+mutant_unit_aln:
+	$(call mutant_run,unit_aln,$(call tmo_sim,$(ALN_FILES),$(ALN_REF),tb_tmo_aln,$(ALN_SEED),$(ALN_TIMESCALE) $(ALN_PLUSARGS)))
+	$(call mutant_verdict,unit_aln,$(MUTANT_UNIT_PASS))
+
+mutant_unit_lms:
+	$(call mutant_run,unit_lms,$(call tmo_sim,$(LMS_FILES),,tb_tmo_lms,$(LMS_SEED),$(LMS_TIMESCALE) $(LMS_PLUSARGS)))
+	$(call mutant_verdict,unit_lms,$(MUTANT_UNIT_PASS))
+
+mutant_unit_lms_core:
+	$(call mutant_run,unit_lms_core,$(call tmo_sim,$(LMSC_FILES),$(LMSC_CPP),tb_tmo_lms_core,$(LMSC_SEED),-G CROSS_EN=1 $(LMSC_TIMESCALE) $(LMSC_PLUSARGS)))
+	$(call mutant_verdict,unit_lms_core,$(MUTANT_UNIT_PASS))
+
+mutant_unit_lms_core_random_start:
+	$(call mutant_run,unit_lms_core_random_start,$(call tmo_sim_rand,$(LMSC_FILES),$(LMSC_CPP),tb_tmo_lms_core,$(LMSC_SEED),tmo_lms_core,$(LMSC_TIMESCALE) $(LMSC_PLUSARGS)))
+	$(call mutant_verdict,unit_lms_core_random_start,$(MUTANT_UNIT_PASS))
