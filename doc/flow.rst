@@ -117,9 +117,13 @@ A line is control when one of its names holds a control word between
 underscores (``valid``, ``ready``, ``rst``, ``lock``, ``bank``, ``count`` and
 the others listed in the script). Every other line is datapath. A later draw
 only adds rows, with a new seed, and never draws a line that the table holds.
+Each file belongs to the unit whose tree instantiates it. When one named unit
+sits inside another (``tmo_lms_core`` inside ``tmo_lms``), the inner unit keeps
+its files, and a file that two side-by-side units share belongs to neither.
+``--files`` limits a draw to file name patterns.
 
 ``dv/mutants/run_mutants.py`` copies the repository (without ``build/``
-and ``.git``) into ``build/mutants/<id>/tree``, changes the one line there,
+and ``.git``) into ``<out>/<id>/tree``, changes the one line there,
 checks that the copied design elaborates, and runs the row's test target in
 the copy. A row follows its old text, because edits above it move its line
 number. The copy nearest the drawn number is changed, and the row counts as
@@ -133,14 +137,16 @@ line that is gone, a missing test target and a wall-clock time-out
 The light targets below print ``mutant: no build`` when the simulator refused
 the copy, and the script counts that as no build rather than as a kill.
 
-Results go to ``build/mutants/results.tsv`` and the logs of each mutant to
-``build/mutants/<id>/``. Each copy is removed after its run, because test
+Results go to ``<out>/results.tsv`` and the logs of each mutant to
+``<out>/<id>/``, where ``<out>`` is ``build/mutants`` unless ``--out`` is
+given. Each copy is removed after its run, because test
 builds take hundreds of megabytes, unless ``run_mutants.py --keep`` is
 given. ``MUTANT_JOBS`` mutants run at a time (half the cores, at least one).
 ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``. A unit joins
 that list once its own tests pass and every row of it is killed or proved
-equivalent. The list holds ``tmo_in``, ``tmo_bfg``, ``tmo_cnv`` and
-``tmo_csr``. ``tmo_out`` has no row yet.
+equivalent. The list holds ``tmo_in``, ``tmo_bfg``, ``tmo_cnv``, ``tmo_csr``
+and ``tmo_aln``. ``tmo_lms`` and ``tmo_lms_core`` each have a survivor, and
+``tmo_out``, ``tmo_cap``, ``tmo_div`` and ``tmo_adp`` have no row yet.
 
 Test of a row
 ~~~~~~~~~~~~~
@@ -150,10 +156,12 @@ it from the RTL before the row first runs. The light targets are in
 ``dv/mutants/mutants.mk`` and reuse the commands of ``dv/tb/tb.mk`` and of the
 unit fragments, so they add no test of their own:
 
-* ``mutant_unit_in`` and ``mutant_unit_csr`` make one simulator run of the
-  unit testbench (under a second each);
-* ``mutant_unit_in_random_start`` and ``mutant_unit_csr_random_start`` do the
-  same from a random start state, for a dropped reset assignment;
+* ``mutant_unit_in``, ``mutant_unit_csr``, ``mutant_unit_aln``,
+  ``mutant_unit_lms`` and ``mutant_unit_lms_core`` make one simulator run of
+  the unit testbench (``tmo_lms_core`` with cross terms);
+* ``mutant_unit_in_random_start``, ``mutant_unit_csr_random_start`` and
+  ``mutant_unit_lms_core_random_start`` do the same from a random start state,
+  for a dropped reset assignment;
 * ``mutant_tb_<test>`` runs one test of the top-level testbench on the full
   build (about 6 s), for the rows of ``tmo_bfg`` and ``tmo_cnv``.
 
@@ -175,6 +183,17 @@ visible turns the row back into a failure (``not-proved``). A proof takes a
 few minutes on one core, so the proofs start first.
 
 The results of the current table are in ``dv/mutants/results.tsv``. Every row
-of the four units is killed by its test, except m09 and m11, which drop the
-reset of a register that is always loaded before it is read and are proved
-equivalent. No row is waived.
+of ``tmo_in``, ``tmo_bfg``, ``tmo_cnv``, ``tmo_csr`` and ``tmo_aln`` is killed
+by its test, except m09 and m11, which drop the reset of a register that is
+always loaded before it is read and are proved equivalent. No row is waived.
+
+Three rows of the adaptation units are not killed:
+
+* m19 (``tmo_lms_regs.v``) drops the reset of ``copy_peak_frac``, which is
+  loaded on every ``seq_arm`` before a block reads it, and survives.
+* m25 (``tmo_lms_seq.v``) holds ``go_run`` low after whitening, so the core
+  is never started for the LMS passes. The unit testbench then waits without
+  a clock limit and the run ends at the wall-clock limit, which is no kill.
+* m27 (``tmo_lms_ldl.v``) drops the reset of ``op_oj``, which is set from
+  ``order_j`` before any operation reads it, and survives the random start.
+  The proof cannot be built, because the module holds ``x`` constants.

@@ -70,10 +70,10 @@ def prepare(root, row, work):
     return index + 1
 
 
-def run_one(root, row, timeout, keep):
+def run_one(root, row, timeout, keep, out):
     """Run one mutant. Its copy goes afterwards unless kept, because test
     builds can take hundreds of megabytes each; the logs stay."""
-    work = root / "build" / "mutants" / row["id"] / "tree"
+    work = root / out / row["id"] / "tree"
     try:
         return check_one(root, row, timeout, work)
     finally:
@@ -91,15 +91,15 @@ def read_equivalent(path):
     return ids
 
 
-def prove_one(root, row, timeout, table):
+def prove_one(root, row, timeout, table, out):
     """Prove the mutant equivalent again, so that an RTL change that makes it
     visible turns the row back into a survivor."""
-    base = root / "build" / "mutants" / row["id"]
+    base = root / out / row["id"]
     base.mkdir(parents=True, exist_ok=True)
     start = time.time()
     command = [sys.executable, str(Path(__file__).resolve().parent / "prove_equivalent.py"),
                "--root", str(root), "--table", table, "--id", row["id"],
-               "--out", "build/mutants/%s/proof" % row["id"], "--timeout", str(timeout)]
+               "--out", "%s/%s/proof" % (out, row["id"]), "--timeout", str(timeout)]
     status = run(command, base / "proof.log", timeout=timeout + 60)
     text = (base / "proof.log").read_text(errors="replace")
     found = re.search(r"^prove: %s, \S+ line (\d+)," % row["id"], text, re.M)
@@ -151,8 +151,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep each copy after its run")
-    parser.add_argument("--results", default="build/mutants/results.tsv",
-                        help="results file below the root")
+    parser.add_argument("--out", default="build/mutants",
+                        help="folder below the root for the copies and logs")
+    parser.add_argument("--results", default="",
+                        help="results file below the root (results.tsv in --out)")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
                         help="rows that are proved equivalent instead of tested")
     args = parser.parse_args()
@@ -166,14 +168,14 @@ def main():
     if not chosen:
         sys.exit("mutants: no row matches")
 
-    out_dir = root / "build" / "mutants"
+    out_dir = root / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
     equivalent = read_equivalent(root / args.equivalent)
 
     def one(row):
         if row["id"] in equivalent:
-            return prove_one(root, row, args.timeout, args.table)
-        return run_one(root, row, args.timeout, args.keep)
+            return prove_one(root, row, args.timeout, args.table, args.out)
+        return run_one(root, row, args.timeout, args.keep, args.out)
 
     # Proofs take longest, so they start first.
     chosen.sort(key=lambda row: row["id"] not in equivalent)
@@ -182,7 +184,7 @@ def main():
     results.sort(key=lambda result: result[0]["id"])
 
     counts = {}
-    results_file = root / args.results
+    results_file = root / (args.results or "%s/results.tsv" % args.out)
     results_file.parent.mkdir(parents=True, exist_ok=True)
     with results_file.open("w") as handle:
         handle.write("id\tunit\tfile\tline\ttest\tresult\tseconds\n")
