@@ -172,14 +172,33 @@ random        40,000 clocks: random host traffic (settings, coefficients to     
               W1C, counter clears, reads of any address, a read and a write
               together), stream settings changed every few thousand clocks,
               and two resets
+adp_own       single-block start at a far CAP_START, then a coefficient write to   --
+              the shadow bank (SLVERR, COEF_REFUSED) and a push (SLVERR, reason
+              BUSY, queue empty), abort by clearing ENABLE, a start refused
+              (SLVERR, ADP_REFUSED) with a host swap pending and again while
+              the old bank drains, both banks unchanged
+adp_txon      tx_on falls in the middle of a single-block capture, rejected with   --
+              reason TXON (ADP_STATUS, REJ_TXON, BLK_REJECTED), no ADP_DONE,
+              both banks unchanged
+adp_bypass    BYPASS set for 20 clocks inside the capture, rejected with reason    --
+              BYPASS, both banks unchanged
+adp_gap       one clock without a beat inside the capture, rejected with reason    --
+              TX_GAP, both banks unchanged
+adp_sync      a sync pulse with the capture armed, rejected with reason SYNC,      --
+              both banks unchanged
+adp_zero      an all-zero downlink block, rejected with reason POWER, both banks   --
+              unchanged
+adp_low       a constant downlink block with I and Q of 73 (10,658 LSB^2, just     --
+              under -50 dBFS), rejected with reason POWER, both banks unchanged
 rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
 ============= ==================================================================== ==========
 
 Every test runs on the full build (CROSS_EN=1, ADP_EN=1). ``regs``,
-``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0. The model
-is told that the adaptation side is absent (``+MODEL_ADP=0``), because the
-top does not attach it in any build yet.
+``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0. The
+model's adaptation side is enabled wherever ADP_EN is set. The ``adp_`` tests
+keep the stream free of gaps and the observation beat valid in every clock,
+so that only the fault they place can reject the block.
 
 Checkers
 --------
@@ -272,9 +291,10 @@ failed. One test alone:
 Not covered here
 ----------------
 
-* The adaptation side (capture, alignment, LMS, engine pushes, revert entries
-  and BUSY) is not built, so none of review cases R3, R4, R5, R7 and S3 is
-  tested at the top yet.
+* Of the adaptation side, only host ownership and blocks rejected by the
+  capture or the power check are tested at the top. A block that reaches
+  LMS, engine pushes, revert entries, halts and continuous mode are not, so
+  none of review cases R3, R4, R5, R7 and S3 is tested at the top yet.
 * The NMSE target against the double-precision model runs in the C++ harness,
   not here.
 * A saturation counter reaching 2^32 - 1 is not reached in simulation time.

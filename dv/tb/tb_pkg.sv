@@ -123,6 +123,7 @@ package tb_pkg;
   `include "tb_scoreboard.svh"
   `include "tb_test.svh"
   `include "tb_tests_swap.svh"
+  `include "tb_tests_adp.svh"
   `include "tb_tests_path.svh"
   `include "tb_env.svh"
 

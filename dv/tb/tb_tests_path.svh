@@ -758,6 +758,6 @@ function automatic tb_test tb_make_test(string name, tb_env env);
       rand_init = new(env);
       return rand_init;
     end
-    default: return null;
+    default: return tb_make_adp_test(name, env);
   endcase
 endfunction
