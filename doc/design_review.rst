@@ -38,17 +38,15 @@ First review
        ahead of the loaded value, all four compared together. An armed or
        running capture is abandoned with a reason code. A sync that reloads
        the running count changes nothing.
-     - sync_jump, sync_reload (``make test_tb``), test_unit_in; capture part
-       in test_unit_cap (sync while armed and running), not yet at the top
-       level
+     - sync_jump, sync_reload, adp_sync (``make test_tb``), test_unit_in,
+       test_unit_cap
    * - R3
      - A bypass toggle or a one-clock transmit gap inside a capture block is
        accepted and corrupts the LMS update.
      - high
      - The capture word carries the bypass tag and tmo_in flags gaps. Either
        rejects the block with a reason code.
-     - test_unit_cap (bypass toggled, one-clock gap), not yet at the top
-       level
+     - adp_bypass, adp_gap (``make test_tb``), test_unit_cap
    * - R4
      - An all-zero or very weak block reaches the gain estimate as 0/0 and
        gives a false halt.
@@ -56,7 +54,7 @@ First review
      - Blocks below a power floor, or with a weak correlation peak, are
        rejected before any division. The divider's zero-divisor result is
        specified.
-     - not built yet
+     - adp_zero, adp_low (``make test_tb``), test_unit_aln
    * - R5
      - After an abort the engine's swap can still put a candidate on air,
        and enabling with a host swap pending breaks the engine's bank
@@ -65,7 +63,8 @@ First review
      - Entries record their source. An abort flushes the engine's entries (a
        swap firing in that clock wins) and disarms the capture. Enabling is
        refused unless the queue is empty and no bank drains.
-     - not built yet
+     - adp_own (``make test_tb``: refusal with a host swap pending and while a
+       bank drains), test_unit_lms (aborts)
    * - R6
      - With peaks at -1 dBFS, 2 dB of peak expansion and a gain of 0.7, the
        16-bit saturation in tmo_cnv clips the expanded peaks before the gain
@@ -83,7 +82,8 @@ First review
      - The pre-pass accumulates the order-moment matrix, which is factored
        LDL^T, and the LMS adapts in the whitened basis. The plan's 13
        envelope moments were replaced by the full matrix (A1 below).
-     - not built yet
+     - ``make adapt`` (below -40 dB NMSE and 25 dB better ACPR within 20
+       blocks, RTL in the loop), test_unit_lms_core
    * - R8
      - tmo_cnv alone is far above the 40,000 cells at which layout may take
        reduced sizes.
@@ -113,8 +113,7 @@ Second reading
      - A count-moving sync drops every engine entry, since the engine
        restarts its block anyway. SWAP_CTRL.FLUSH removes the host's
        entries.
-     - flush_far (``make test_tb``), test_unit_in; engine part in the
-       queue's unit tests, not yet at the top level
+     - flush_far (``make test_tb``), test_unit_in, test_unit_lms
    * - S2
      - A push whose distance check is running when a sync moves the count
        passes against the old count and enters already late. Firing needs
@@ -129,8 +128,8 @@ Second reading
      - high
      - A revert entry survives the flush. A sync that would make it late
        moves it to the new count plus the minimum lead.
-     - test_unit_in (revert entry kept by a flush and moved by a sync);
-       engine not yet at the top level
+     - test_unit_in (revert entry kept by a flush and moved by a sync),
+       test_unit_lms (abort while a revert push is in check)
    * - S4
      - A sync pulse in a clock without a beat is lost, and every later index
        is wrong with no status.
@@ -152,8 +151,7 @@ Second reading
      - medium
      - A write to OUT_GAIN while a block's samples are in the pipeline
        rejects the block with its own reason code.
-     - test_unit_cap (OUT_GAIN write inside the block), not yet at the top
-       level
+     - test_unit_cap (OUT_GAIN write inside the block)
 
 Specification review
 --------------------
@@ -258,65 +256,66 @@ model was run in a closed loop before any RTL of the engine existed.
        with WHITEN.
      - high
      - The pre-pass accumulates all 28 order-pair sums, a Gram matrix.
-     - test_adp_model (``make model-test``); RTL not yet at the top level
+     - test_adp_model (``make model-test``), test_unit_lms_core, ``make adapt``
    * - A2
      - A push index formed from a count two clocks old is stale after a
        sync, so a revert is rejected or parked far ahead.
      - high
      - tmo_in gives a revert its own index. The engine restarts its push on
        a sync seen from the forming of its index until the arm.
-     - test_unit_in (revert index); engine part not yet run
+     - test_unit_in (revert index), test_unit_lms (sync at the request, in
+       the check, at the verdict and at the arm)
    * - A3
      - An engine push cancelled by a sync gets no verdict, and an engine
        that waits for one hangs.
      - high
      - The engine drops its request on the sync and pushes again.
-     - not yet run
+     - test_unit_lms
    * - A4
      - A sync between an accepted engine push and the arm of the next
        capture drops the entry unseen, and the engine captures on the wrong
        bank.
      - high
      - The engine watches for a sync until the capture is armed.
-     - not yet run
+     - test_unit_lms
    * - A5
      - A restoring divider with one quotient bit a clock needs a 49-bit
        subtract in one stage.
      - high
      - Two clocks a bit, the subtract split in halves, 98 clocks a division.
-     - not yet run
+     - test_unit_aln, ``make synth``
    * - A6
      - With an amplifier with memory in the loop, the delay estimate holds
        the amplifier's group delay and misses 1/32 sample.
      - medium
      - The target is measured on a linear observation path.
-     - ``make delay`` (not in CI yet)
+     - ``make delay``
    * - A7
      - Four main passes exceed 150,000 clocks per block.
      - low
      - At most three passes.
-     - not yet run
+     - test_unit_lms, test_unit_lms_core
    * - A8
      - The whitening needs 33 products in 32 multiplier slots.
      - low
      - A complex multiplier forms two real-by-complex products a clock.
-     - not yet run
+     - test_unit_lms_core
    * - A9
      - A four-deep history of whitened vectors cannot serve taps 3 and 4 of
        the update.
      - low
      - The history holds samples f - 6 to f.
-     - not yet run
+     - test_unit_lms_core, ``make adapt``
    * - A10
      - The gain estimate's Q can reach 2^47 and wrap in 47 bits.
      - low
      - Q is U48.
-     - not yet run
+     - test_adp_model (a case with Q = 2^47)
    * - A11
      - The rejection counters were typed RC.
      - low
      - WC.
-     - not yet run
+     - test_adp_model
    * - A12
      - The scope of the SYNC rejection after the last beat is open.
      - low
