@@ -107,10 +107,16 @@ ADAPT_BLOCKS ?= 20
 ADAPT_CASES  := adapt_1c adapt_4c
 DELAY_CASES  := delay_1c delay_4c
 
-.PHONY: loop-build loop-self-test adapt adapt-short delay
+.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop
 
-# About a minute each on the RTL, both carrier layouts side by side.
-TEST_TARGETS += adapt delay
+# About a minute each on the RTL, both carrier layouts side by side. The two
+# share one Verilator build, so the test run takes them in one make, one
+# after the other.
+TEST_TARGETS += closed-loop
+
+closed-loop:
+	$(MAKE) --no-print-directory adapt
+	$(MAKE) --no-print-directory delay
 
 $(LOOP_BUILD)/model/tmo_loop: $(LOOP_SOURCES) $(LOOP_HEADERS) $(MODEL_SOURCES) $(MODEL_HEADERS) $(REGS_HEADER)
 	@mkdir -p $(dir $@)
