@@ -7,4 +7,5 @@
 ../checkers/tmo_axil_chk.sv
 tb_if.sv
 tb_pkg.sv
+tb_adp_probe.sv
 tb_top.sv

@@ -32,6 +32,11 @@ class tb_env;
   longint unsigned        last_beat_cycle;
   longint unsigned        last_write_cycle;
 
+  // ENGINE STEPS handed to the model
+  bit                     follow;
+  bit                     step_we_prev;
+  bit                     step_push_prev;
+
   // EVENT TRACE from a given clock, for a failing case
   bit                     trace;
   longint unsigned        trace_from;
@@ -79,6 +84,8 @@ class tb_env;
 
     tmo_model_init(cross_en, model_adp);
     tmo_model_adp_built(model_adp);
+    follow = model_adp != 0 && adp_en != 0;
+    tmo_model_adp_follow(int'(follow));
     vif.rst_n = 1'b0;
     vif.s_axis_tx_tvalid = 1'b0;
     vif.s_axis_tx_tdata = '0;
@@ -183,6 +190,9 @@ class tb_env;
     p.rready = vif.s_axil_rready;
     p.rdata = vif.s_axil_rdata;
     p.rresp = vif.s_axil_rresp;
+    p.eng_arm = tb_probe_arm;
+    p.eng_we = tb_probe_we;
+    p.eng_push = tb_probe_push;
     return p;
   endfunction
 
@@ -231,6 +241,8 @@ class tb_env;
     host.observe(p, cycle, write_acc, read_acc, write_end, read_end);
 
     if (in_reset) begin
+      step_we_prev = 1'b0;
+      step_push_prev = 1'b0;
       tmo_model_reset();
       trk.reset();
       sb.idle_outputs();
@@ -243,6 +255,7 @@ class tb_env;
     tmo_model_edge(int'(accepted), p.tx_data, int'(p.sync), int'(p.tx_on),
                    int'(p.obs_valid && p.obs_ready), p.obs_data);
     trk.edge_seen(cycle, accepted, p.sync);
+    if (follow) engine_steps(p);
     if (accepted || p.sync) last_beat_cycle = cycle;
 
     if (p.bvalid && p.bready) begin
@@ -298,6 +311,25 @@ class tb_env;
     sb.irq_edge(1'(tmo_model_irq()));
 
     check_timeouts();
+  endfunction
+
+  // The engine steps of the clock that this edge ends
+  function void engine_steps(tb_pins_t p);
+    bit taken[3];
+    string names[3];
+    if (!tb_probe_bound) begin
+      sb.fail("tb_adp_probe is not bound to tmo_lms, so the model cannot follow the engine");
+      follow = 1'b0;
+      return;
+    end
+    taken = '{p.eng_arm, p.eng_we && !step_we_prev, p.eng_push && !step_push_prev};
+    names = '{"capture arm", "first coefficient write", "push request"};
+    step_we_prev = p.eng_we;
+    step_push_prev = p.eng_push;
+    for (int k = 0; k < 3; k++) begin
+      if (taken[k] && tmo_model_adp_step(k) != 0)
+        sb.fail($sformatf("the design took the %s where the model does not expect it", names[k]));
+    end
   endfunction
 
   function void trace_edge(tb_pins_t p, tb_axil_op write_acc, tb_axil_op read_acc);

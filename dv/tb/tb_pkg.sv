@@ -44,6 +44,8 @@ package tb_pkg;
   );
   import "DPI-C" function void tmo_model_reset();
   import "DPI-C" function void tmo_model_adp_built(int built);
+  import "DPI-C" function void tmo_model_adp_follow(int follow);
+  import "DPI-C" function int tmo_model_adp_step(int step);
   import "DPI-C" function void tmo_model_edge(
     input int              tx_valid,
     input longint unsigned tx_data,
@@ -94,7 +96,19 @@ package tb_pkg;
     bit        rready;
     bit [31:0] rdata;
     bit [1:0]  rresp;
+    bit        eng_arm;
+    bit        eng_we;
+    bit        eng_push;
   } tb_pins_t;
+
+  // ENGINE STEPS
+  // The model leaves the clocks of the capture arm, the first coefficient
+  // write and the push request open, so tb_adp_probe copies them here from
+  // the ports of tmo_lms.
+  bit tb_probe_bound;
+  bit tb_probe_arm;
+  bit tb_probe_we;
+  bit tb_probe_push;
 
   typedef class tb_env;
 
