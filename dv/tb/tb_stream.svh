@@ -17,6 +17,15 @@ class tb_stream_driver;
   int txon_run_max = 200;
   int obs_pct = 90;
 
+  // OBSERVATION LOOP
+  // The observation repeats the transmit input, compressed and scaled, at
+  // obs_delay beats behind the edge where the output would be seen. It
+  // needs a stream without gaps to line up.
+  bit obs_loop;
+  int obs_delay = 3;
+  int obs_comp_shift = 33;
+  bit [63:0] obs_hist[$];
+
   // ONE-SHOT REQUESTS
   bit sync_next;  // pulse in the next clock, beat or not
   bit sync_gap_next;  // pulse in the next clock, without a beat
@@ -102,10 +111,39 @@ class tb_stream_driver;
     else txon_left = rng.range(0, txon_run_max);
   endfunction
 
+  // A mild compressing amplifier at three quarters of unit gain
+  function bit [31:0] amplify(bit [31:0] s);
+    longint i;
+    longint q;
+    longint p;
+    i = longint'($signed(s[15:0]));
+    q = longint'($signed(s[31:16]));
+    p = i * i + q * q;
+    i = ((3 * i) >>> 2) - ((i * p) >>> obs_comp_shift);
+    q = ((3 * q) >>> 2) - ((q * p) >>> obs_comp_shift);
+    return {16'(q), 16'(i)};
+  endfunction
+
+  function void drive(bit rst_n, bit taken, bit ready, longint unsigned count, bit held);
+    bit [63:0] last_data;
+    last_data = data;
+    drive_stream(rst_n, taken, ready, count, held);
+    if (!rst_n) begin
+      obs_hist.delete();
+    end else begin
+      obs_hist.push_back(taken && obs_loop ? {amplify(last_data[63:32]), amplify(last_data[31:0])} : 64'h0);
+      while (obs_hist.size() > 32 + obs_delay) void'(obs_hist.pop_front());
+    end
+    if (obs_loop && rst_n) begin
+      vif.s_axis_obs_tvalid = 1'b1;
+      vif.s_axis_obs_tdata  = obs_hist.size() == 32 + obs_delay ? obs_hist[0] : 64'h0;
+    end
+  endfunction
+
   // DRIVE
   // count and held describe the running count after the last edge, so that
   // a pulse can be aimed at the beat of a given index.
-  function void drive(bit rst_n, bit taken, bit ready, longint unsigned count, bit held);
+  function void drive_stream(bit rst_n, bit taken, bit ready, longint unsigned count, bit held);
     bit beat;
     bit pulse;
 
