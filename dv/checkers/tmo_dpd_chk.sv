@@ -114,6 +114,13 @@ module tmo_dpd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_obs_tready == s_axis_tx_tready)
   else $error("s_axis_obs_tready and s_axis_tx_tready differ");
 
+  // Every port takes a transfer from the clock in which the stream readies
+  // rise, and no read can be pending then
+  a_read_ready_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_ready_d && s_axis_tx_tready |->
+      s_axil_arready)
+  else $error("ARREADY low in the clock where the stream readies rose");
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else $error("irq unknown");

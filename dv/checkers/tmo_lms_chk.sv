@@ -7,6 +7,8 @@ module tmo_lms_chk #(
     // window
     input logic        csr_adp_wr,
     input logic        csr_adp_rd,
+    input logic [ 7:0] csr_adp_addr,
+    input logic [31:0] csr_adp_wdata,
     input logic        adp_ack,
     input logic        adp_err,
     input logic        adp_busy,
@@ -32,6 +34,7 @@ module tmo_lms_chk #(
     input logic        cnv_eng_rd_valid,
     // phases
     input logic        lms_cap_arm,
+    input logic        lms_cap_disarm,
     input logic        lms_aln_start,
     input logic        lms_pre_start,
     input logic        lms_whiten_start,
@@ -137,6 +140,23 @@ module tmo_lms_chk #(
   assert property (eng_flush && eng_push_req |-> eng_push_revert)
   else $error("an engine push outlived the abort");
 
+  // ABORT
+  // A write that clears ENABLE while busy is answered with eng_flush, and the
+  // engine is idle in that clock unless a revert push waits for its verdict
+  wire abort_wr = csr_adp_wr && csr_adp_addr[7:2] == 6'd0 && !csr_adp_wdata[0] && adp_busy;
+
+  a_abort_flush :
+  assert property (abort_wr |=> adp_ack && eng_flush && lms_cap_disarm)
+  else $error("abort not answered with eng_flush and a disarm");
+
+  a_abort_idle :
+  assert property (abort_wr |=> !adp_busy || (eng_push_req && eng_push_revert))
+  else $error("engine still busy in the clock of the abort answer");
+
+  a_abort_drops_push :
+  assert property (abort_wr |=> !eng_push_req || eng_push_revert)
+  else $error("engine push request held in the clock of the abort answer");
+
   a_flush_pulse :
   assert property (eng_flush |=> !eng_flush)
   else $error("eng_flush longer than its abort");
@@ -183,6 +203,30 @@ module tmo_lms_chk #(
   a_wr_unlocked_before :
   assert property (eng_cf_we && !$past(eng_cf_we) |-> !lock_q[eng_cf_bank])
   else $error("first write after a clock with the bank locked");
+
+  // The bank must be unlocked in the clock of every write. tmo_cnv drops a
+  // write whose bank locked in that very clock, so only then may the two meet.
+  a_wr_not_locked :
+  assert property (eng_cf_we && in_bank_lock[eng_cf_bank] |-> !lock_q[eng_cf_bank] && $past(eng_cf_we))
+  else $error("engine write to bank %0d, locked since the clock before", eng_cf_bank);
+
+  // After a write that met the lock, nothing more is written or pushed before
+  // the LOCK halt
+  bit lock_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_hit <= 1'b0;
+    end else if (eng_cf_we && in_bank_lock[eng_cf_bank]) begin
+      lock_hit <= 1'b1;
+    end else if (adp_events[TMO_ADP_EV_HALTED]) begin
+      lock_hit <= 1'b0;
+    end
+  end
+
+  a_wr_lock_halts :
+  assert property (lock_hit |-> !eng_cf_we && !eng_push_req)
+  else $error("write or push after a write met the lock, before the halt");
 
   a_wr_lock_stops :
   assert property (eng_cf_we && in_bank_lock[eng_cf_bank] |=> !eng_cf_we)
@@ -266,6 +310,8 @@ bind tmo_lms tmo_lms_chk #(
     .rst_n             (rst_n),
     .csr_adp_wr        (csr_adp_wr),
     .csr_adp_rd        (csr_adp_rd),
+    .csr_adp_addr      (csr_adp_addr),
+    .csr_adp_wdata     (csr_adp_wdata),
     .adp_ack           (adp_ack),
     .adp_err           (adp_err),
     .adp_busy          (adp_busy),
@@ -288,6 +334,7 @@ bind tmo_lms tmo_lms_chk #(
     .eng_cf_rd_req     (eng_cf_rd_req),
     .cnv_eng_rd_valid  (cnv_eng_rd_valid),
     .lms_cap_arm       (lms_cap_arm),
+    .lms_cap_disarm    (lms_cap_disarm),
     .lms_aln_start     (lms_aln_start),
     .lms_pre_start     (lms_pre_start),
     .lms_whiten_start  (lms_whiten_start),

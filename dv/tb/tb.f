@@ -5,6 +5,8 @@
 ../checkers/tmo_cnv_chk.sv
 ../checkers/tmo_out_chk.sv
 ../checkers/tmo_axil_chk.sv
+../checkers/tmo_lms_chk.sv
+../checkers/tmo_adp_chk.sv
 tb_if.sv
 tb_pkg.sv
 tb_adp_probe.sv
