@@ -49,6 +49,17 @@ reset            no output valid in reset, stream ready within four edges of
                  the release and never falling outside reset
 ================ ==============================================================
 
+The model leaves open the clocks of three engine steps: the capture arm, the
+first coefficient write and the rise of the push request. ``tb_adp_probe`` is
+bound to ``tmo_lms`` and copies ``lms_cap_arm``, ``eng_cf_we`` and
+``eng_push_req`` from its ports into the package, they are sampled with the
+other ports, and ``tmo_model_adp_step`` hands each step to the model after
+``tmo_model_edge``. A step that the model does not expect is an error. The
+other engine phases run on the model's nominal clock counts, so the model
+marks ADP_STATUS, the result registers and STATUS as not exact while the
+engine is busy, and a test that waits for a halt reads on until the design
+is idle and the model has settled.
+
 The model marks a read of STATUS, SWAP_STATUS or a saturation counter as not
 exact when it is accepted within two clocks of an event that changes the
 register, because the register may follow the event by up to two clocks. For
@@ -70,7 +81,11 @@ Stimulus comes from a seeded generator of our own, so one seed gives the same
 clocks in both simulators. The stream driver makes random gaps and long
 bursts of gaps, random, Gaussian-like, small and corner samples, sync pulses
 (in beat clocks, in gap clocks, aimed at the beat of a given index, or
-random), and tx_on runs. The AXI4-Lite master delays AWVALID, WVALID and
+random), and tx_on runs. For a block that reaches the LMS, the observation can follow
+the transmit input: each observation beat repeats the beat accepted
+32 + ``obs_delay`` edges before (three by default), scaled by 3/4 and
+compressed by ``x |x|^2 / 2^33``, which lines up only on a stream without
+gaps. The AXI4-Lite master delays AWVALID, WVALID and
 ARVALID at random (also apart from each other), drops BREADY and RREADY at
 random, and drives junk on every payload that is not valid. Reset drops every
 transfer the master holds, as a master in the same reset would. The ingress
@@ -190,15 +205,57 @@ adp_zero      an all-zero downlink block, rejected with reason POWER, both banks
               unchanged
 adp_low       a constant downlink block with I and Q of 73 (10,658 LSB^2, just     --
               under -50 dBFS), rejected with reason POWER, both banks unchanged
+adp_err_first ERR_BOUND 0 and a continuous start: the first block halts with       R5
+              reason ERROR after the pre-pass (ADP_STATUS state, halt reason, no
+              revert, no previous set, ENABLE clear, BLK_ERR not zero),
+              ADP_HALTED and irq, no swap, queue empty, banks unchanged
+adp_revert    a continuous run whose first block passes and swaps to bank 1,       R5, R7
+              with ERR_BOUND written to 0 during its capture so that the second
+              block copies it: the second block halts with ERROR after a revert
+              push (revert pushed, previous set), the revert fires and bank 0 is
+              active again, bank 1 keeps the first candidate; a known failure,
+              see Running
+adp_norm      NORM_BOUND 0 and a single-block run: the candidate is formed and     R7
+              dropped, halt reason NORM, COEF_NORM not zero, BLOCKS 0, no
+              ADP_DONE, banks unchanged
+adp_abort     a continuous run with SWAP_LEAD 8192: in the capture, the            R5
+              alignment and the LMS pass a coefficient write to the shadow bank
+              is refused (SLVERR, COEF_REFUSED) and a push is refused (SLVERR,
+              reason BUSY), and again with the engine's entry queued; then an
+              abort flushes that entry, which never fires, and bank 0 stays
+              active
+adp_fire_edge two continuous runs with the stream held in front of the engine's    R5
+              swap index: the beat that carries it is accepted three edges after
+              the accept edge of the abort write (the swap is flushed), and then
+              two edges after it, the edge at which the engine answers the abort
+              (the swap takes effect and bank 1 is active)
+adp_gain_wr   an OUT_GAIN write 1,000 clocks into a continuous capture: the        S6
+              block is rejected with GAIN_WR (counter, last reason,
+              BLK_REJECTED), the engine arms again, and the next block is
+              written and swapped with no halt; also run on CROSS_EN=0, where
+              the engine writes 35 terms
+adp_restart   ENABLE cleared in the capture, in the alignment and in the LMS       R5
+              pass, each time with a new start posted at once and accepted,
+              banks unchanged, then a full block to its swap with no rejection
+              and no halt
+adp_reset     rst_n asserted during a capture and during an LMS pass, each with    --
+              a window write in flight (abandoned); after each release a read
+              accepted at the edge where the readies rise, a write within two
+              clocks of it and a beat accepted at that edge; reset values of the
+              window, STATUS, queue and bank 1, then a full block to its swap
 rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
 ============= ==================================================================== ==========
 
 Every test runs on the full build (CROSS_EN=1, ADP_EN=1). ``regs``,
-``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0. The
-model's adaptation side is enabled wherever ADP_EN is set. The ``adp_`` tests
-keep the stream free of gaps and the observation beat valid in every clock,
-so that only the fault they place can reject the block.
+``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0, and
+``adp_gain_wr`` also on CROSS_EN=0. The model's adaptation side is enabled
+wherever ADP_EN is set. The ``adp_`` tests keep the stream free of gaps and
+the observation beat valid in every clock, so that only the fault they place
+can reject the block. The tests whose blocks reach the LMS drive Gaussian-like
+samples with SHIFT 0xB98542, take the observation from the loop above, and
+set REFINE 0, one main pass, CAP_LEAD 64 and SWAP_LEAD 128 unless the row
+says otherwise, so that a block takes about 76,000 clocks.
 
 Checkers
 --------
@@ -216,6 +273,7 @@ a_ready_low_in_reset      every ready low from the second edge in reset
 a_valid_low_in_reset      m_axis_tx_tvalid, BVALID and RVALID low in reset
 a_ready_holds             s_axis_tx_tready never falls outside reset
 a_ready_pair              the two stream readies are equal
+a_read_ready_at_release   ARREADY high in the clock where the stream readies rise
 a_irq_known               irq known outside reset
 a_write_ready_pair        AWREADY equals WREADY
 a_write_ready_needs_both  AWREADY only with AWVALID and WVALID
@@ -233,9 +291,35 @@ testbench holds ``rst_n`` low from time zero for the first five edges, so
 every checker sees reset before the first release.
 
 The unit checkers ``tmo_in_chk.sv``, ``tmo_bfg_chk.sv``, ``tmo_cnv_chk.sv``,
-``tmo_out_chk.sv`` and ``tmo_axil_chk.sv`` are listed by name in
-``dv/tb/tb.f``, so every top-level run binds them and a missing one fails the
-build.
+``tmo_out_chk.sv``, ``tmo_axil_chk.sv``, ``tmo_lms_chk.sv`` and
+``tmo_adp_chk.sv`` are listed by name in ``dv/tb/tb.f``, so every top-level
+run binds them and a missing one fails the build. The last two bind to
+``tmo_lms`` and ``tmo_adp``, which the ADP_EN=0 build does not contain. The
+assertions below on the engine's banks and queue use the ports of those
+units only.
+
+========================= ========================================================
+Assertion                 Rule
+========================= ========================================================
+a_wr_not_locked           an engine write meets a locked bank only in the clock
+                          in which the lock rises during the writes
+a_wr_lock_halts           after such a write, no write and no push request until
+                          the halt
+a_abort_flush             a write that clears ENABLE while busy is answered with
+                          eng_flush and a capture disarm in the next clock
+a_abort_idle,             in that clock the engine is idle and its push request
+a_abort_drops_push        low, unless a revert push waits for its verdict
+a_wr_not_active           an engine write never goes to the active bank, taken
+                          from the lane-1 bank tag of the latest stage-1 beat
+a_wr_owned                an engine write only while the engine is busy
+a_revert_one              at most one revert entry is held
+a_flush_empties           after eng_flush the queue holds only revert entries
+a_no_fire_after_flush     no engine entry fires after eng_flush until a new
+                          engine entry joins (one clock allowed for an entry
+                          that fired at the flush edge)
+a_flush_drops_push        eng_push_req is low after an eng_flush that does not
+                          belong to a revert push
+========================= ========================================================
 
 Cover points
 ------------
@@ -280,7 +364,23 @@ Running
 in parallel, into ``build/tb/``. Each run prints ``PASS`` or ``FAIL`` with
 its clock count, and the target ends with the cover points hit on the full
 build, the merged covergroup figure from Verilator and a line
-``N passed, N failed``. A run counts as passed only with exit code 0 and a
+``N passed, N failed, N known failures``. A test named in ``TB_KNOWN_FAIL``
+in ``dv/tb/tb.mk`` fails on a fault that has gone back to the owner of the
+design. Its failed runs are listed as known failures and do not fail the
+target, and a run of it that passes is listed as well.
+
+Known failures
+--------------
+
+``adp_revert`` fails in both simulators on one output beat. The engine's
+revert push request rises in the clock that ends at edge e, and the
+specification gives the revert entry the index C + 66, where C is the count
+after e. The model fires the revert on the beat with lane-0 index C + 66
+(238030 with seed 1). The design already outputs bank 0 on the beat before
+it, with lane-0 index C + 64 (238028), so it forms the index from the count
+before edge e. The entry still passes LEAD, because it is exactly 64 ahead
+of the count its check starts against. Every other check of the test
+passes. A run counts as passed only with exit code 0 and a
 ``result=PASS`` summary, so a run that crashed or never started counts as
 failed. One test alone:
 
@@ -291,10 +391,14 @@ failed. One test alone:
 Not covered here
 ----------------
 
-* Of the adaptation side, only host ownership and blocks rejected by the
-  capture or the power check are tested at the top. A block that reaches
-  LMS, engine pushes, revert entries, halts and continuous mode are not, so
-  none of review cases R3, R4, R5, R7 and S3 is tested at the top yet.
+* Of the adaptation side, syncs during an engine push, an abort while a
+  revert push is in check (S3), the LOCK and PUSH halts, a rejected revert
+  (REV_FAIL), the V_SAT and C_SAT flags and two or three main passes are not
+  tested at the top. A block that reaches the LMS is checked bit for bit
+  where the model and the design meet: output samples, coefficient reads,
+  and the window and STATUS once the engine and the model are both idle.
+  The clocks of the alignment, pre-pass, whitening and LMS phases are not
+  compared, because the specification leaves them open.
 * The NMSE target against the double-precision model runs in the C++ harness,
   not here.
 * A saturation counter reaching 2^32 - 1 is not reached in simulation time.

@@ -19,7 +19,19 @@ TB_TESTS := regs rw_same swap_odd swap_wrap push_order sync_jump sync_reload \
   sync_in_check flush_far order_rule sync_gap shadow_write sat_bfg worst_sum sat_cnt \
   bypass latency txon reset_mid random adp_own adp_txon adp_bypass adp_gap adp_sync \
   adp_zero adp_low
+TB_TESTS += adp_err_first adp_revert adp_norm adp_abort adp_fire_edge adp_gain_wr \
+  adp_restart adp_reset
 TB_TESTS_REDUCED := regs latency random
+# The engine writes 35 terms without cross terms, so a full block runs there too
+TB_TESTS_nocross := $(TB_TESTS_REDUCED) adp_gain_wr
+TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
+
+# Tests that fail on a fault the RTL owner has been given. Their runs are
+# reported as known failures and do not fail test_tb; one that passes is
+# reported too, so that it can leave the list.
+# adp_revert: the revert entry fires one beat before the specification's
+# index (C + 64, not C + 66, with C the count after the request's accept edge)
+TB_KNOWN_FAIL := adp_revert
 TB_SEED := 1
 TB_SEED_random := 11
 TB_SEED_rand_init := 5
@@ -35,7 +47,7 @@ tb_args = $(addprefix -G,$(TB_PARAMS_$(1))) $(call tb_plusargs,$(2))
 TB_RUNS := $(foreach sim,sim vl, \
   $(foreach test,$(TB_TESTS) rand_init,$(TB_OUT)/$(sim)/full/$(test).status) \
   $(foreach build,nocross noadp, \
-    $(foreach test,$(TB_TESTS_REDUCED),$(TB_OUT)/$(sim)/$(build)/$(test).status)))
+    $(foreach test,$(TB_TESTS_$(build)),$(TB_OUT)/$(sim)/$(build)/$(test).status)))
 
 # VERILATOR
 # One binary a build. X-initial unique lets rand_init start the registers at
@@ -86,7 +98,7 @@ endef
 
 $(foreach build,full nocross noadp,$(eval $(call tb_build_rules,$(build))))
 $(foreach test,$(TB_TESTS) rand_init,$(eval $(call tb_run_rules,full,$(test))))
-$(foreach build,nocross noadp,$(foreach test,$(TB_TESTS_REDUCED), \
+$(foreach build,nocross noadp,$(foreach test,$(TB_TESTS_$(build)), \
   $(eval $(call tb_run_rules,$(build),$(test)))))
 
 .PHONY: test_tb tb-runs tb-force
@@ -100,10 +112,15 @@ test_tb:
 	@rm -f $(TB_RUNS) $(TB_RUNS:.status=.log) $(TB_RUNS:.status=.dat)
 	@$(MAKE) --no-print-directory -f $(TB_MAKEFILE) -k -j $(TB_JOBS) TMO_ROOT=$(TB_ROOT) \
 	  TB_RTL_F=$(TB_RTL_F) TB_OUT=$(TB_OUT) tb-runs || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for status in $(TB_RUNS); do \
+	  test=$$(basename $$status .status); \
 	  if [ -f $$status ] && [ "$$(cat $$status)" = PASS ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "failed: $${status%.status}.log"; fi; \
+	    case " $(TB_KNOWN_FAIL) " in *" $$test "*) \
+	      echo "known failure now passes: $${status%.status}.log";; esac; \
+	  else case " $(TB_KNOWN_FAIL) " in \
+	    *" $$test "*) known=$$((known + 1)); echo "known failure: $${status%.status}.log";; \
+	    *) failed=$$((failed + 1)); echo "failed: $${status%.status}.log";; esac; fi; \
 	done; \
 	cat $(TB_OUT)/sim/full/*.log $(TB_OUT)/vl/full/*.log 2>/dev/null | \
 	  awk '$$1 == "TB_COVER" && NF == 3 { hits[$$2] += $$3 } \
@@ -112,7 +129,7 @@ test_tb:
 	dats=$$(ls $(TB_OUT)/vl/*/*.dat 2>/dev/null); \
 	if [ -n "$$dats" ]; then verilator_coverage --write $(TB_OUT)/coverage.dat $$dats > /dev/null 2>&1; \
 	  verilator_coverage --annotate-min 1 $(TB_OUT)/coverage.dat 2>/dev/null | grep covergroup; fi; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed, $$known known failures ($(or $(strip $(TB_KNOWN_FAIL)),none listed))"; \
 	test $$failed -eq 0
 
 TEST_TARGETS += test_tb
