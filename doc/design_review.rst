@@ -64,7 +64,14 @@ First review
        swap firing in that clock wins) and disarms the capture. Enabling is
        refused unless the queue is empty and no bank drains.
      - adp_own (``make test_tb``: refusal with a host swap pending and while a
-       bank drains), test_unit_lms (aborts)
+       bank drains), adp_abort, adp_fire_edge, adp_restart (``make test_tb``:
+       host writes and pushes refused in each busy phase, an abort with the
+       engine's swap queued, an abort answered at the edge where the swap
+       fires and one a clock earlier, aborts mid capture, alignment and LMS
+       pass with a new start at once), adp_err_first, adp_revert (``make
+       test_tb``: ERROR halt with no previous set and with a revert, the
+       second a known failure), test_unit_lms (aborts), checkers
+       ``tmo_adp_chk`` and ``tmo_lms_chk`` (flush and abort)
    * - R6
      - With peaks at -1 dBFS, 2 dB of peak expansion and a gain of 0.7, the
        16-bit saturation in tmo_cnv clips the expanded peaks before the gain
@@ -83,7 +90,10 @@ First review
        LDL^T, and the LMS adapts in the whitened basis. The plan's 13
        envelope moments were replaced by the full matrix (A1 below).
      - ``make adapt`` (below -40 dB NMSE and 25 dB better ACPR within 20
-       blocks, RTL in the loop), test_unit_lms_core
+       blocks, RTL in the loop), test_unit_lms_core, adp_norm, adp_gain_wr,
+       adp_restart, adp_reset (``make test_tb``: whitened LMS blocks checked
+       bit for bit against the model at the top, on CROSS_EN=0 as well for
+       adp_gain_wr)
    * - R8
      - tmo_cnv alone is far above the 40,000 cells at which layout may take
        reduced sizes.
@@ -151,7 +161,9 @@ Second reading
      - medium
      - A write to OUT_GAIN while a block's samples are in the pipeline
        rejects the block with its own reason code.
-     - test_unit_cap (OUT_GAIN write inside the block)
+     - test_unit_cap (OUT_GAIN write inside the block), adp_gain_wr (``make
+       test_tb``: the block rejected with GAIN_WR and the next one swapped
+       with no halt)
 
 Specification review
 --------------------
@@ -264,7 +276,9 @@ model was run in a closed loop before any RTL of the engine existed.
      - tmo_in gives a revert its own index. The engine restarts its push on
        a sync seen from the forming of its index until the arm.
      - test_unit_in (revert index), test_unit_lms (sync at the request, in
-       the check, at the verdict and at the arm)
+       the check, at the verdict and at the arm), adp_revert (``make
+       test_tb``: a known failure, the revert fires at C + 64 instead of
+       C + 66)
    * - A3
      - An engine push cancelled by a sync gets no verdict, and an engine
        that waits for one hangs.
