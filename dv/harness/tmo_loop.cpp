@@ -32,30 +32,6 @@ namespace {
 
 using tmo::cplx;
 
-// ADAPTATION WINDOW, byte offsets from TMO_REG_ADP_BASE
-constexpr uint32_t kAdpCtrl = 0x00;
-constexpr uint32_t kAdpStatus = 0x04;
-constexpr uint32_t kAdpCapStartLo = 0x08;
-constexpr uint32_t kAdpCapStartHi = 0x0C;
-constexpr uint32_t kAdpCapLead = 0x10;
-constexpr uint32_t kAdpSwapLead = 0x14;
-constexpr uint32_t kAdpAlnCfg = 0x20;
-constexpr uint32_t kAdpLmsCfg = 0x24;
-constexpr uint32_t kAdpStepLo = 0x28;
-constexpr uint32_t kAdpStepHi = 0x2C;
-constexpr uint32_t kAdpBlocks = 0x40;
-constexpr uint32_t kAdpCoarseLag = 0x44;
-constexpr uint32_t kAdpDelay = 0x48;
-constexpr uint32_t kAdpGinvRe = 0x4C;
-constexpr uint32_t kAdpGinvIm = 0x50;
-constexpr uint32_t kAdpPwr = 0x54;
-constexpr uint32_t kAdpBlkErr = 0x58;
-constexpr uint32_t kAdpCoefNorm = 0x5C;
-constexpr uint32_t kAdpLastStartLo = 0x60;
-constexpr uint32_t kAdpLastStartHi = 0x64;
-constexpr uint32_t kAdpLastSwapLo = 0x68;
-constexpr uint32_t kAdpLastSwapHi = 0x6C;
-
 constexpr uint32_t kAdpEnable = 1u << 0;
 constexpr uint32_t kAdpCont = 1u << 1;
 constexpr uint32_t kAdpBusy = 1u << 4;
@@ -254,8 +230,8 @@ class Dut {
     if (errors_ <= kReportLimit) std::printf("  error at edge %llu: %s\n", (unsigned long long)edges_, msg.c_str());
   }
 
-  int write_adp(uint32_t offset, uint32_t data) { return write(TMO_REG_ADP_BASE + offset, data); }
-  uint32_t read_adp(uint32_t offset) { return read(TMO_REG_ADP_BASE + offset); }
+  int write_adp(uint32_t offset, uint32_t data) { return write(TMO_ADP_ADDR(offset), data); }
+  uint32_t read_adp(uint32_t offset) { return read(TMO_ADP_ADDR(offset)); }
   uint64_t read64(uint32_t lo, uint32_t hi) {
     const uint32_t low = read(lo);
     return (uint64_t(read(hi)) << 32) | low;
@@ -976,12 +952,21 @@ class Loop {
     for (int k = 4; k < 7; ++k) step_hi |= (case_.steps[size_t(k)] & 0x1Fu) << (8 * (k - 4));
     const uint32_t lms_cfg = (case_.passes & 0x7u) | ((case_.leak_shift & 0x1Fu) << 8);
     if (!adapt_missing_) {
-      check_write_adp(kAdpAlnCfg, case_.refine & 0x3u);
-      check_write_adp(kAdpLmsCfg, lms_cfg);
-      check_write_adp(kAdpStepLo, step_lo);
-      check_write_adp(kAdpStepHi, step_hi);
-      if (case_.cap_lead >= 0) check_write_adp(kAdpCapLead, uint32_t(case_.cap_lead));
-      if (case_.swap_lead >= 0) check_write_adp(kAdpSwapLead, uint32_t(case_.swap_lead));
+      check_write_adp(TMO_ADP_REG_ALN_CFG, case_.refine & 0x3u);
+      check_write_adp(TMO_ADP_REG_LMS_CFG, lms_cfg);
+      check_write_adp(TMO_ADP_REG_STEP_LO, step_lo);
+      check_write_adp(TMO_ADP_REG_STEP_HI, step_hi);
+      if (case_.cap_lead >= 0) check_write_adp(TMO_ADP_REG_CAP_LEAD, uint32_t(case_.cap_lead));
+      if (case_.swap_lead >= 0) check_write_adp(TMO_ADP_REG_SWAP_LEAD, uint32_t(case_.swap_lead));
+      // the other settings at their reset values, and no rejection counted yet
+      const tmo::AdpRegs defaults;
+      check_write_adp(TMO_ADP_REG_POWER_FLOOR, defaults.power_floor);
+      check_write_adp(TMO_ADP_REG_PEAK_FRAC, defaults.peak_frac);
+      check_write_adp(TMO_ADP_REG_ERR_BOUND, defaults.err_bound);
+      check_write_adp(TMO_ADP_REG_NORM_BOUND, defaults.norm_bound);
+      for (uint32_t reason = 0; reason < uint32_t(tmo::kAdpReasons); ++reason) {
+        if (dut_.read_adp(TMO_ADP_REG_REJ_BASE + 4 * reason) != 0) dut_.error("a rejection counter is not zero");
+      }
     }
     std::printf("%s: SHIFT 0x%06x, ALN_CFG %u, LMS_CFG 0x%03x, STEP_LO 0x%08x, STEP_HI 0x%08x, observation delay "
                 "%.4f, nominal observed RMS %.1f dBFS\n",
@@ -1001,7 +986,7 @@ class Loop {
     }
   }
 
-  void check_write_adp(uint32_t offset, uint32_t value) { check_write(TMO_REG_ADP_BASE + offset, value); }
+  void check_write_adp(uint32_t offset, uint32_t value) { check_write(TMO_ADP_ADDR(offset), value); }
 
   // CONTINUOUS ADAPTATION
   int run_adapt() {
@@ -1019,7 +1004,8 @@ class Loop {
     const uint64_t enable_edge = dut_.edges();
     std::vector<uint64_t> block_clocks;
     if (!adapt_missing_ && case_.blocks > 0) {
-      if (dut_.write_adp(kAdpCtrl, kAdpEnable | kAdpCont) != TMO_RESP_OKAY) dut_.error("the engine start was refused");
+      if (dut_.write_adp(TMO_ADP_REG_CTRL, kAdpEnable | kAdpCont) != TMO_RESP_OKAY)
+        dut_.error("the engine start was refused");
       int on_air = 0;
       uint64_t last_edge = dut_.edges();
       uint64_t start_seen = 0;
@@ -1033,13 +1019,14 @@ class Loop {
         // The start read at the previous poll is that of the block that ends
         // now, because the engine arms the next capture as it finishes.
         const uint64_t start_before = start_seen;
-        start_seen = dut_.read64(TMO_REG_ADP_BASE + kAdpLastStartLo, TMO_REG_ADP_BASE + kAdpLastStartHi);
+        start_seen =
+            dut_.read64(TMO_ADP_ADDR(TMO_ADP_REG_LAST_START_LO), TMO_ADP_ADDR(TMO_ADP_REG_LAST_START_HI));
         const uint32_t status = dut_.read(TMO_REG_STATUS);
         const uint32_t events = status & kAdpEvents;
         if (events == 0) continue;
         dut_.write(TMO_REG_STATUS, events);
         if (events & TMO_ST_MASK(TMO_ST_BLK_REJECTED)) {
-          const uint32_t st = dut_.read_adp(kAdpStatus);
+          const uint32_t st = dut_.read_adp(TMO_ADP_REG_STATUS);
           const uint32_t reason = (st >> kAdpRejLsb) & 0xFu;
           ++rejected;
           BlockResult r;
@@ -1058,7 +1045,7 @@ class Loop {
         }
         if (events & (TMO_ST_MASK(TMO_ST_ADP_HALTED) | TMO_ST_MASK(TMO_ST_CAP_ERROR) |
                       TMO_ST_MASK(TMO_ST_ADP_REFUSED))) {
-          const uint32_t st = dut_.read_adp(kAdpStatus);
+          const uint32_t st = dut_.read_adp(TMO_ADP_REG_STATUS);
           char msg[128];
           std::snprintf(msg, sizeof msg, "engine stopped: STATUS 0x%04x, ADP_STATUS 0x%05x, halt reason %u", status,
                         st, (st >> kAdpHaltLsb) & 0x7u);
@@ -1127,13 +1114,13 @@ class Loop {
   }
 
   void read_results(BlockResult &r) {
-    r.lag = sext(dut_.read_adp(kAdpCoarseLag), 10);
-    r.delay = sext(dut_.read_adp(kAdpDelay), kDelayBits);
-    r.ginv_re = sext(dut_.read_adp(kAdpGinvRe), kGinvBits);
-    r.ginv_im = sext(dut_.read_adp(kAdpGinvIm), kGinvBits);
-    r.pwr = dut_.read_adp(kAdpPwr);
-    r.blk_err = dut_.read_adp(kAdpBlkErr);
-    r.coef_norm = dut_.read_adp(kAdpCoefNorm);
+    r.lag = sext(dut_.read_adp(TMO_ADP_REG_COARSE_LAG), 10);
+    r.delay = sext(dut_.read_adp(TMO_ADP_REG_DELAY), kDelayBits);
+    r.ginv_re = sext(dut_.read_adp(TMO_ADP_REG_GINV_RE), kGinvBits);
+    r.ginv_im = sext(dut_.read_adp(TMO_ADP_REG_GINV_IM), kGinvBits);
+    r.pwr = dut_.read_adp(TMO_ADP_REG_PWR);
+    r.blk_err = dut_.read_adp(TMO_ADP_REG_BLK_ERR);
+    r.coef_norm = dut_.read_adp(TMO_ADP_REG_COEF_NORM);
   }
 
   BlockResult read_block(int block, int bank) {
@@ -1141,10 +1128,10 @@ class Loop {
     r.block = block;
     r.edge = dut_.edges();
     r.bank = bank;
-    r.blocks_reg = dut_.read_adp(kAdpBlocks);
-    r.swap = dut_.read64(TMO_REG_ADP_BASE + kAdpLastSwapLo, TMO_REG_ADP_BASE + kAdpLastSwapHi);
+    r.blocks_reg = dut_.read_adp(TMO_ADP_REG_BLOCKS);
+    r.swap = dut_.read64(TMO_ADP_ADDR(TMO_ADP_REG_LAST_SWAP_LO), TMO_ADP_ADDR(TMO_ADP_REG_LAST_SWAP_HI));
     read_results(r);
-    r.adp_status = dut_.read_adp(kAdpStatus);
+    r.adp_status = dut_.read_adp(TMO_ADP_REG_STATUS);
 
     // the written bank, word by word
     for (int t = 0; t < terms_; ++t) {
@@ -1193,13 +1180,14 @@ class Loop {
       const uint64_t begin = dut_.edges();
       const uint64_t count = dut_.read64(TMO_REG_COUNT_LO, TMO_REG_COUNT_HI);
       const uint64_t start = count + kSweepLead;
-      dut_.write_adp(kAdpCapStartLo, uint32_t(start));
-      dut_.write_adp(kAdpCapStartHi, uint32_t(start >> 32));
-      if (dut_.write_adp(kAdpCtrl, kAdpEnable) != TMO_RESP_OKAY) dut_.error("the engine start was refused");
+      dut_.write_adp(TMO_ADP_REG_CAP_START_LO, uint32_t(start));
+      dut_.write_adp(TMO_ADP_REG_CAP_START_HI, uint32_t(start >> 32));
+      if (dut_.write_adp(TMO_ADP_REG_CTRL, kAdpEnable) != TMO_RESP_OKAY)
+        dut_.error("the engine start was refused");
       bool aligned = false;
       while (dut_.edges() - begin < case_.clock_limit) {
         dut_.idle(kSweepPollClocks);
-        const uint32_t st = dut_.read_adp(kAdpStatus);
+        const uint32_t st = dut_.read_adp(TMO_ADP_REG_STATUS);
         const uint32_t state = st & kAdpStateMask;
         if (!(st & kAdpBusy) || (state >= kAdpStatePrepass && state <= kAdpStatePush)) {
           aligned = true;
@@ -1207,12 +1195,12 @@ class Loop {
         }
       }
       const uint32_t status = dut_.read(TMO_REG_STATUS);
-      const uint32_t reason = (dut_.read_adp(kAdpStatus) >> kAdpRejLsb) & 0xFu;
+      const uint32_t reason = (dut_.read_adp(TMO_ADP_REG_STATUS) >> kAdpRejLsb) & 0xFu;
       BlockResult r;
       read_results(r);
-      if (dut_.read_adp(kAdpStatus) & kAdpBusy) {
-        dut_.write_adp(kAdpCtrl, 0);
-        for (int k = 0; k < 100 && (dut_.read_adp(kAdpStatus) & kAdpBusy); ++k) dut_.idle(16);
+      if (dut_.read_adp(TMO_ADP_REG_STATUS) & kAdpBusy) {
+        dut_.write_adp(TMO_ADP_REG_CTRL, 0);
+        for (int k = 0; k < 100 && (dut_.read_adp(TMO_ADP_REG_STATUS) & kAdpBusy); ++k) dut_.idle(16);
       }
       dut_.write(TMO_REG_STATUS, kAdpEvents);
       // Only a capture error or a rejection up to the gain pass spoils the delay.
