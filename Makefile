@@ -21,6 +21,7 @@ include dv/tb/tb.mk
 include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 # BUILDS
 BUILDS               := full nocross noadp
@@ -45,6 +46,7 @@ help:
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
+	@echo "make formal        the SymbiYosys proofs of dv/formal/proofs.tsv"
 	@echo "make mutant_tb_T   one test T of the top-level testbench in the simulator, for a mutant row"
 	@echo "make mutant_unit_U one run of a unit testbench in the simulator, for a mutant row"
 	@echo "make format-check  Verible format check of rtl/*.v (part of lint)"

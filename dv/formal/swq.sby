@@ -1,0 +1,27 @@
+[tasks]
+count
+watch
+fire
+
+[options]
+mode bmc
+count: depth 30
+watch: depth 10
+fire: depth 37
+
+[engines]
+smtbmc yices
+
+[script]
+verilog_defaults -add -I rtl/include
+count: read_verilog -sv -formal -DTMO_FV_COUNT tmo_fv_swq.sv
+watch: read_verilog -sv -formal -DTMO_FV_WATCH tmo_fv_swq.sv
+fire: read_verilog -sv -formal -DTMO_FV_FIRE tmo_fv_swq.sv
+hierarchy -libdir rtl -top tmo_fv_swq
+prep -top tmo_fv_swq
+flatten
+opt_clean
+
+[files]
+tmo_fv_swq.sv
+rtl ../../rtl
