@@ -306,8 +306,8 @@ module tmo_fv_swq (
   // Three proofs share the harness. The occupancy and verdicts reach a depth
   // of 30 clocks and the watched entry, which is far slower to solve, 10.
   // An entry can fire no earlier than 34 clocks after reset, because a push
-  // must lead the count by 64 samples, so the firing checks run alone to 37
-  // clocks, with the restrictions above.
+  // must lead the count by 64 samples, so the firing checks and the
+  // occupancy run to 37 clocks, with the restrictions above.
   always @(posedge clk) begin
     if (started) begin
 `ifdef TMO_FV_FIRE
@@ -341,14 +341,15 @@ module tmo_fv_swq (
         assert (in_ev_late);
       end
 `endif
-`ifdef TMO_FV_COUNT
+`ifdef TMO_FV_OCCUPANCY
       // entries leave only by firing, a flush or the sync rule
       assert (in_swq_count <= DEPTH);
       assert (in_swq_count <= entries_q + joined - fired);
       if (quiet) begin
         assert (in_swq_count == entries_q + joined - fired);
       end
-
+`endif
+`ifdef TMO_FV_COUNT
       // verdicts
       assert (!in_push_done || host_age == VERDICT_AGE);
       assert (!(csr_push_req && host_age == VERDICT_AGE) || in_push_done);
