@@ -16,7 +16,7 @@ smtbmc yices
 verilog_defaults -add -I rtl/include
 count: read_verilog -sv -formal -DTMO_FV_COUNT -DTMO_FV_OCCUPANCY tmo_fv_swq.sv
 watch: read_verilog -sv -formal -DTMO_FV_WATCH tmo_fv_swq.sv
-fire: read_verilog -sv -formal -DTMO_FV_FIRE -DTMO_FV_OCCUPANCY tmo_fv_swq.sv
+fire: read_verilog -sv -formal -DTMO_FV_FIRE tmo_fv_swq.sv
 hierarchy -libdir rtl -top tmo_fv_swq
 prep -top tmo_fv_swq
 flatten

@@ -306,8 +306,8 @@ module tmo_fv_swq (
   // Three proofs share the harness. The occupancy and verdicts reach a depth
   // of 30 clocks and the watched entry, which is far slower to solve, 10.
   // An entry can fire no earlier than 34 clocks after reset, because a push
-  // must lead the count by 64 samples, so the firing checks and the
-  // occupancy run to 37 clocks, with the restrictions above.
+  // must lead the count by 64 samples, so the firing checks run alone to 37
+  // clocks, with the restrictions above.
   always @(posedge clk) begin
     if (started) begin
 `ifdef TMO_FV_FIRE
@@ -320,6 +320,11 @@ module tmo_fv_swq (
       // an entry that fires ahead of the watched one lies before it
       if (w_valid_q && in_ev_fire && !w_due) begin
         assert (w_from_beat >= GAP);
+      end
+
+      // and the watched entry leaves the queue when it fires
+      if (w_due && quiet) begin
+        assert (in_swq_count == entries_q + joined - 3'd1);
       end
 `endif
 `ifdef TMO_FV_WATCH
