@@ -315,3 +315,118 @@ bind tmo_csr tmo_axil_chk u_tmo_axil_chk (
     .csr_push_idx  (csr_push_idx),
     .in_push_done  (in_push_done)
 );
+
+// RESPONSE BOUND
+// Twin of the formal proofs axil_adp and axil_noadp: every request gets its
+// one response within a bound, provided that the swap queue, the banks and
+// the engine answered as fast as the proof assumes (a push verdict within
+// TMO_PUSH_CLK clocks, a coefficient read in two, an engine access in one).
+// A transfer that waited on a slower answer is not timed.
+module tmo_csr_fv_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic csr_push_req,
+    input logic in_push_done,
+    input logic csr_cf_rd_req,
+    input logic cnv_cf_rd_valid,
+    input logic csr_adp_wr,
+    input logic csr_adp_rd,
+    input logic adp_ack
+);
+
+  `include "tmo_defs.vh"
+
+  localparam int WR_BOUND = TMO_PUSH_CLK + 3;
+  localparam int RD_BOUND = 6;
+
+  logic [1:0] wr_open;
+  logic [1:0] rd_open;
+  int         wr_wait;
+  int         rd_wait;
+  int         push_wait;
+  logic       cf_req_d1;
+  logic       cf_req_d2;
+  logic       adp_sent;
+  logic       wr_slow;
+  logic       rd_slow;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire b_fire = s_axil_bvalid && s_axil_bready;
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+  wire r_fire = s_axil_rvalid && s_axil_rready;
+  wire late = (push_wait >= TMO_PUSH_CLK) || (cf_req_d2 != cnv_cf_rd_valid) ||
+      (adp_sent != adp_ack);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open   <= 2'd0;
+      rd_open   <= 2'd0;
+      wr_wait   <= 0;
+      rd_wait   <= 0;
+      push_wait <= 0;
+      cf_req_d1 <= 1'b0;
+      cf_req_d2 <= 1'b0;
+      adp_sent  <= 1'b0;
+      wr_slow   <= 1'b0;
+      rd_slow   <= 1'b0;
+    end else begin
+      wr_open   <= wr_open + 2'(aw_fire) - 2'(b_fire);
+      rd_open   <= rd_open + 2'(ar_fire) - 2'(r_fire);
+      wr_wait   <= (wr_open != 2'd0 && !s_axil_bvalid) ? wr_wait + 1 : 0;
+      rd_wait   <= (rd_open != 2'd0 && !s_axil_rvalid) ? rd_wait + 1 : 0;
+      push_wait <= (csr_push_req && !in_push_done) ? push_wait + 1 : 0;
+      cf_req_d1 <= csr_cf_rd_req;
+      cf_req_d2 <= cf_req_d1;
+      adp_sent  <= csr_adp_wr | csr_adp_rd;
+      wr_slow   <= (wr_open != 2'd0 || aw_fire) && !b_fire && (wr_slow || late);
+      rd_slow   <= (rd_open != 2'd0 || ar_fire) && !r_fire && (rd_slow || late);
+    end
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_open <= 2'd1 && (!s_axil_bvalid || wr_open == 2'd1))
+  else $error("write responses and requests differ: %0d open", wr_open);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_open <= 2'd1 && (!s_axil_rvalid || rd_open == 2'd1))
+  else $error("read responses and requests differ: %0d open", rd_open);
+
+  a_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_slow |-> wr_wait < WR_BOUND)
+  else $error("write answered after %0d clocks", wr_wait);
+
+  a_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_slow |-> rd_wait < RD_BOUND)
+  else $error("read answered after %0d clocks", rd_wait);
+
+endmodule
+
+bind tmo_csr tmo_csr_fv_chk u_csr_fv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .csr_push_req   (csr_push_req),
+    .in_push_done   (in_push_done),
+    .csr_cf_rd_req  (csr_cf_rd_req),
+    .cnv_cf_rd_valid(cnv_cf_rd_valid),
+    .csr_adp_wr     (csr_adp_wr),
+    .csr_adp_rd     (csr_adp_rd),
+    .adp_ack        (adp_ack)
+);

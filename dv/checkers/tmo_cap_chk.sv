@@ -201,3 +201,96 @@ bind tmo_cap tmo_cap_chk u_cap_chk (
     .ram_we           ({obs_we1, obs_we0, ref_we1, ref_we0}),
     .ram_addr         ({obs_ram_addr1, obs_ram_addr0, ref_ram_addr1, ref_ram_addr0})
 );
+
+// WRITES PER ADDRESS
+// Twin of the formal proofs cap_addr3 and cap_addr4, here at the full block
+// size: a block writes no address of either RAM twice, and a block whose
+// beats were all kept has written every address exactly once when it is
+// complete.
+module tmo_cap_wr_fv_chk #(
+    parameter int ADDR_W = 11
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              wr_clear,
+    input logic              wr_beat,
+    input logic              wr_keep,
+    input logic              wr_complete,
+    input logic              wr_we0,
+    input logic [ADDR_W-1:0] wr_addr0,
+    input logic              wr_we1,
+    input logic [ADDR_W-1:0] wr_addr1
+);
+
+  localparam int WORDS = 2 ** ADDR_W;
+
+  bit   written0[WORDS];
+  bit   written1[WORDS];
+  logic twice0;
+  logic twice1;
+  logic stopped;
+  logic complete_q;
+  int   missing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twice0     <= 1'b0;
+      twice1     <= 1'b0;
+      stopped    <= 1'b0;
+      complete_q <= 1'b0;
+      written0   <= '{default: 1'b0};
+      written1   <= '{default: 1'b0};
+    end else if (wr_clear) begin
+      twice0     <= 1'b0;
+      twice1     <= 1'b0;
+      stopped    <= 1'b0;
+      complete_q <= 1'b0;
+      written0   <= '{default: 1'b0};
+      written1   <= '{default: 1'b0};
+    end else begin
+      complete_q <= wr_complete;
+      stopped    <= stopped | (wr_beat & ~wr_keep);
+      twice0     <= wr_we0 && written0[wr_addr0];
+      twice1     <= wr_we1 && written1[wr_addr1];
+      if (wr_we0) begin
+        written0[wr_addr0] <= 1'b1;
+      end
+      if (wr_we1) begin
+        written1[wr_addr1] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    missing = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      missing += (written0[word] ? 0 : 1) + (written1[word] ? 0 : 1);
+    end
+  end
+
+  a_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !twice0 && !twice1)
+  else $error("a capture address was written twice in one block");
+
+  // The last write lands in the first clock that shows the block complete.
+  a_block_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete_q && !stopped && !wr_clear |-> missing == 0)
+  else $error("a complete block left %0d addresses unwritten", missing);
+
+endmodule
+
+bind tmo_cap_wr tmo_cap_wr_fv_chk #(
+    .ADDR_W(ADDR_W)
+) u_cap_wr_fv_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .wr_clear   (wr_clear),
+    .wr_beat    (wr_beat),
+    .wr_keep    (wr_keep),
+    .wr_complete(wr_complete),
+    .wr_we0     (wr_we0),
+    .wr_addr0   (wr_addr0),
+    .wr_we1     (wr_we1),
+    .wr_addr1   (wr_addr1)
+);

@@ -304,3 +304,101 @@ bind tmo_cnv_slice tmo_cnv_slice_chk #(
     .prod_re_s20  (prod_re_s20),
     .prod_im_s20  (prod_im_s20)
 );
+
+// COEFFICIENTS OF ONE BANK
+// Twin of the formal proof bank: a sample in stage 18 holds, in every term of
+// its lane, the stored parts and sums of the bank that its tag names, as the
+// write rules leave that bank (a write to a locked bank or to an absent term
+// is dropped, and the engine wins an entry that both ports write).
+module tmo_cnv_bank_fv_chk #(
+    parameter int TERMS = 47
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         bfg_valid_s18,
+    input logic [                  1:0] bfg_bank_s17,
+    input logic [                  1:0] in_bank_lock,
+    input logic                         csr_cf_we,
+    input logic                         csr_cf_bank,
+    input logic [                  5:0] csr_cf_addr,
+    input logic                         csr_cf_im,
+    input logic [                 17:0] csr_cf_data,
+    input logic                         eng_cf_we,
+    input logic                         eng_cf_bank,
+    input logic [                  5:0] eng_cf_addr,
+    input logic [                 17:0] eng_cf_re,
+    input logic [                 17:0] eng_cf_im,
+    input logic [2*TERMS*56-1:0]        coef_s18
+);
+
+  `include "tmo_defs.vh"
+
+  localparam int C_W = TMO_COEF_W;
+  localparam int CSLOT_W = TMO_CSLOT_W;
+
+  logic signed [C_W-1:0] want_re[2][TERMS];
+  logic signed [C_W-1:0] want_im[2][TERMS];
+  logic        [    1:0] bank_s18;
+  logic [2*TERMS*CSLOT_W-1:0] coef_want;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_re  <= '{default: '0};
+      want_im  <= '{default: '0};
+      bank_s18 <= 2'b00;
+    end else begin
+      bank_s18 <= bfg_bank_s17;
+      if (csr_cf_we && !in_bank_lock[csr_cf_bank] && csr_cf_addr < TERMS) begin
+        if (csr_cf_im) begin
+          want_im[csr_cf_bank][csr_cf_addr] <= csr_cf_data;
+        end else begin
+          want_re[csr_cf_bank][csr_cf_addr] <= csr_cf_data;
+        end
+      end
+      if (eng_cf_we && !in_bank_lock[eng_cf_bank] && eng_cf_addr < TERMS) begin
+        want_re[eng_cf_bank][eng_cf_addr] <= eng_cf_re;
+        want_im[eng_cf_bank][eng_cf_addr] <= eng_cf_im;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int term = 0; term < TERMS; term++) begin
+        logic signed [C_W:0] part_re;
+        logic signed [C_W:0] part_im;
+        part_re = want_re[bank_s18[lane]][term];
+        part_im = want_im[bank_s18[lane]][term];
+        coef_want[(lane*TERMS+term)*CSLOT_W+:CSLOT_W] = {
+          part_im + part_re, part_im - part_re, part_re[C_W-1:0]
+        };
+      end
+    end
+  end
+
+  a_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) bfg_valid_s18 |-> coef_s18 == coef_want)
+  else $error("stage-18 coefficients differ from bank %0d and %0d", bank_s18[0], bank_s18[1]);
+
+endmodule
+
+bind tmo_cnv tmo_cnv_bank_fv_chk #(
+    .TERMS(TERMS)
+) u_cnv_bank_fv_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bfg_valid_s18(bfg_valid_s18),
+    .bfg_bank_s17 (bfg_bank_s17),
+    .in_bank_lock (in_bank_lock),
+    .csr_cf_we    (csr_cf_we),
+    .csr_cf_bank  (csr_cf_bank),
+    .csr_cf_addr  (csr_cf_addr),
+    .csr_cf_im    (csr_cf_im),
+    .csr_cf_data  (csr_cf_data),
+    .eng_cf_we    (eng_cf_we),
+    .eng_cf_bank  (eng_cf_bank),
+    .eng_cf_addr  (eng_cf_addr),
+    .eng_cf_re    (eng_cf_re),
+    .eng_cf_im    (eng_cf_im),
+    .coef_s18     (coef_s18)
+);

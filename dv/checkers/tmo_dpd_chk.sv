@@ -200,3 +200,61 @@ bind tmo_dpd tmo_dpd_chk u_tmo_dpd_chk (
     .s_axil_rresp     (s_axil_rresp),
     .irq              (irq)
 );
+
+// BANK LOCK AGAINST THE BEATS IN FLIGHT
+// Twin of the formal proof lock: a bank that tmo_in leaves unlocked is not
+// the active one and is named by no beat in stages 1 to 17, whose tags load
+// the coefficient registers at the end of stage 17.
+module tmo_dpd_lock_fv_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_valid_s1,
+    input logic [1:0] in_bank_s1,
+    input logic       in_active_bank,
+    input logic [1:0] in_bank_lock
+);
+
+  `include "tmo_defs.vh"
+
+  localparam int DELAYED = TMO_ST_BMUL - TMO_ST_IN;
+
+  logic [1:0] named_pipe[DELAYED];
+  logic [1:0] named_any;
+  wire  [1:0] named_s1 = in_valid_s1 ? {|in_bank_s1, ~&in_bank_s1} : 2'b00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_pipe <= '{default: 2'b00};
+    end else begin
+      named_pipe[0] <= named_s1;
+      for (int stage = 1; stage < DELAYED; stage++) begin
+        named_pipe[stage] <= named_pipe[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    named_any = named_s1;
+    for (int stage = 0; stage < DELAYED; stage++) begin
+      named_any |= named_pipe[stage];
+    end
+  end
+
+  a_active_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) in_bank_lock[in_active_bank])
+  else $error("active bank %0d is unlocked", in_active_bank);
+
+  a_flight_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (named_any & ~in_bank_lock) == 2'b00)
+  else $error("bank lock %b while beats in flight name %b", in_bank_lock, named_any);
+
+endmodule
+
+bind tmo_dpd tmo_dpd_lock_fv_chk u_dpd_lock_fv_chk (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .in_valid_s1   (in_valid_s1),
+    .in_bank_s1    (in_bank_s1),
+    .in_active_bank(in_active_bank),
+    .in_bank_lock  (in_bank_lock)
+);

@@ -275,3 +275,309 @@ bind tmo_in tmo_in_chk u_in_chk (
     .chk_count       (u_swq.chk_count),
     .q_src           (u_swq.q_src)
 );
+
+// SWAP QUEUE BY ITS PORTS
+// Twin of the formal proofs swq_count and swq_watch. One host or engine entry
+// is watched at a time, the next to join once the last has left, and the
+// effect of each edge is judged in the clock after it from stage 1. The
+// verdict ages hold only where the pushers keep the rules that the proofs
+// assume, so a run that breaks them (host and engine waiting together)
+// turns the age checks off until reset.
+module tmo_in_fv_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        csr_push_req,
+    input logic        csr_push_bank,
+    input logic [63:0] csr_push_idx,
+    input logic        csr_flush_host,
+    input logic        in_push_done,
+    input logic        in_push_ok,
+    input logic        eng_push_req,
+    input logic        eng_push_bank,
+    input logic [63:0] eng_push_idx,
+    input logic        eng_push_revert,
+    input logic        eng_flush,
+    input logic        in_eng_push_done,
+    input logic        in_eng_push_ok,
+    input logic        in_valid_s1,
+    input logic [63:0] in_idx_s1,
+    input logic [ 1:0] in_bank_s1,
+    input logic        in_sync_s1,
+    input logic [63:0] in_count,
+    input logic [ 2:0] in_swq_count,
+    input logic        in_sync_busy,
+    input logic        in_ev_fire,
+    input logic        in_ev_fire_bank,
+    input logic [ 1:0] in_ev_fire_src,
+    input logic        in_ev_late
+);
+
+  `include "tmo_defs.vh"
+
+  localparam logic signed [63:0] LEAD = TMO_MIN_LEAD;
+  localparam logic signed [63:0] BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
+  localparam logic signed [63:0] GAP = TMO_MIN_GAP;
+  localparam logic [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
+
+  // LAST CLOCK
+  logic        host_req_q;
+  logic        host_bank_q;
+  logic [63:0] host_idx_q;
+  logic        eng_req_q;
+  logic        eng_req_qq;
+  logic        eng_bank_q;
+  logic [63:0] eng_idx_q;
+  logic        eng_revert_q;
+  logic        push_ok_q;
+  logic        eng_ok_q;
+  logic        flush_host_q;
+  logic        eng_flush_q;
+  logic        sync_busy_q;
+  logic [ 2:0] entries_q;
+  logic        started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_req_q   <= 1'b0;
+      eng_req_q    <= 1'b0;
+      eng_req_qq   <= 1'b0;
+      push_ok_q    <= 1'b0;
+      eng_ok_q     <= 1'b0;
+      flush_host_q <= 1'b0;
+      eng_flush_q  <= 1'b0;
+      sync_busy_q  <= 1'b0;
+      entries_q    <= 3'd0;
+      started      <= 1'b0;
+    end else begin
+      host_req_q   <= csr_push_req;
+      eng_req_q    <= eng_push_req;
+      eng_req_qq   <= eng_req_q;
+      push_ok_q    <= in_push_ok;
+      eng_ok_q     <= in_eng_push_ok;
+      flush_host_q <= csr_flush_host;
+      eng_flush_q  <= eng_flush;
+      sync_busy_q  <= in_sync_busy;
+      entries_q    <= in_swq_count;
+      started      <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    host_bank_q  <= csr_push_bank;
+    host_idx_q   <= csr_push_idx;
+    eng_bank_q   <= eng_push_bank;
+    eng_idx_q    <= eng_push_idx;
+    eng_revert_q <= eng_push_revert;
+  end
+
+  // SYNC RULE TIMING
+  logic        rule_c1;
+  logic        rule_c2;
+  logic        rule_q;
+  logic [63:0] rule_load;
+  logic        revert_held;
+  logic        revert_held_q;
+  wire         rule_now = rule_c2 & ~in_sync_s1;
+
+  always_comb begin
+    revert_held = revert_held_q;
+    if (in_ev_fire && in_ev_fire_src == TMO_SRC_REVERT) begin
+      revert_held = 1'b0;
+    end
+    if (eng_ok_q && eng_revert_q) begin
+      revert_held = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_c1       <= 1'b0;
+      rule_c2       <= 1'b0;
+      rule_q        <= 1'b0;
+      revert_held_q <= 1'b0;
+      rule_load     <= '0;
+    end else begin
+      rule_c1       <= in_sync_s1;
+      rule_c2       <= rule_c1 & ~in_sync_s1;
+      rule_q        <= rule_now;
+      revert_held_q <= revert_held;
+      if (in_sync_s1) begin
+        rule_load <= in_idx_s1;
+      end
+    end
+  end
+
+  // WATCHED ENTRY
+  logic        w_valid_q;
+  logic        w_valid;
+  logic        w_bank;
+  logic [ 1:0] w_src;
+  logic [63:0] w_idx;
+
+  wire host_join = push_ok_q;
+  wire eng_join = eng_ok_q & ~eng_revert_q;
+  wire w_join = ~w_valid_q & (host_join | eng_join);
+  wire [63:0] join_idx = host_join ? host_idx_q : eng_idx_q;
+  wire [63:0] w_idx_now = w_join ? join_idx : w_idx;
+  wire signed [63:0] w_lead = w_idx_now - in_count;
+  wire signed [63:0] w_from_beat = w_idx - in_idx_s1;
+  wire signed [63:0] w_from_load = w_idx - rule_load;
+  wire signed [63:0] join_from_w = join_idx - w_idx;
+  wire w_lane0 = w_idx == in_idx_s1;
+  wire w_lane1 = w_idx == in_idx_s1 + 64'd1;
+  wire w_due = w_valid_q & in_valid_s1 & ~in_sync_s1 & ~sync_busy_q & (w_lane0 | w_lane1);
+  wire w_flushed = w_valid_q & ((flush_host_q & w_src == TMO_SRC_HOST) |
+      (eng_flush_q & w_src == TMO_SRC_ENGINE));
+  wire w_ruled = w_valid_q & rule_q & ((w_src == TMO_SRC_ENGINE) | (w_from_load < LEAD) |
+      (revert_held_q & (w_from_load < BEHIND)));
+  wire w_stays = w_valid_q & ~w_due & ~w_flushed & ~w_ruled;
+
+  always_comb begin
+    w_valid = w_stays | w_join;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_bank    <= 1'b0;
+      w_src     <= TMO_SRC_HOST;
+      w_idx     <= '0;
+    end else begin
+      w_valid_q <= w_valid;
+      if (w_join) begin
+        w_idx  <= join_idx;
+        w_bank <= host_join ? host_bank_q : eng_bank_q;
+        w_src  <= host_join ? TMO_SRC_HOST : TMO_SRC_ENGINE;
+      end
+    end
+  end
+
+  // VERDICT AGE
+  // A new request may follow its verdict with no clock between.
+  logic [1:0] host_age_q;
+  logic [1:0] eng_age_q;
+  logic       eng_clean_q;
+  logic       pushers_ok;
+  logic       host_done_q;
+  logic       eng_done_q;
+  wire  [1:0] host_age = (!host_req_q || host_done_q || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
+  wire  [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
+      eng_age_q + 2'd1;
+  wire eng_clean = (eng_age == 2'd0 || eng_clean_q) &&
+      (eng_push_revert || (!in_sync_s1 && !eng_flush));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_age_q  <= 2'd0;
+      eng_age_q   <= 2'd0;
+      eng_clean_q <= 1'b0;
+      host_done_q <= 1'b0;
+      eng_done_q  <= 1'b0;
+      pushers_ok  <= 1'b1;
+    end else begin
+      host_done_q <= in_push_done;
+      eng_done_q  <= in_eng_push_done;
+      host_age_q  <= host_age;
+      eng_age_q   <= eng_age;
+      eng_clean_q <= eng_clean;
+      if (csr_push_req && (eng_push_req || eng_req_q || eng_req_qq)) begin
+        pushers_ok <= 1'b0;
+      end
+    end
+  end
+
+  wire ages_checked = started && pushers_ok && !(csr_push_req && (eng_push_req || eng_req_q ||
+      eng_req_qq));
+
+  // OCCUPANCY
+  wire       quiet = ~flush_host_q & ~eng_flush_q & ~rule_q;
+  wire [2:0] joined = {2'd0, push_ok_q | eng_ok_q};
+  wire [2:0] fired = {2'd0, in_ev_fire};
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !started);
+
+  a_fv_due :
+  assert property (w_due |-> in_ev_fire && in_ev_fire_bank == w_bank && in_ev_fire_src == w_src &&
+      in_bank_s1[1] == w_bank && (w_lane1 || in_bank_s1[0] == w_bank))
+  else $error("watched entry %0d was due and did not fire", w_idx);
+
+  a_fv_ahead :
+  assert property (w_valid_q && in_ev_fire && !w_due |-> w_from_beat >= GAP)
+  else $error("an entry fired past the watched entry %0d", w_idx);
+
+  a_fv_join_behind :
+  assert property (w_stays && (host_join || eng_join) |-> join_from_w >= GAP)
+  else $error("entry %0d joined ahead of the watched entry %0d", join_idx, w_idx);
+
+  a_fv_revert_alone :
+  assert property (eng_ok_q && eng_revert_q |-> !w_stays)
+  else $error("a revert entry joined behind the watched entry %0d", w_idx);
+
+  a_fv_not_behind :
+  assert property (w_valid && !in_sync_busy |-> w_lead >= 0)
+  else $error("watched entry %0d is behind the count %0d", w_idx_now, in_count);
+
+  a_fv_late :
+  assert property (w_ruled |-> in_ev_late)
+  else $error("the sync rule dropped entry %0d without SWAP_LATE", w_idx);
+
+  a_fv_count_bound :
+  assert property (in_swq_count <= 3'(TMO_SWQ_DEPTH) && in_swq_count <= entries_q + joined - fired)
+  else $error("queue grew from %0d to %0d", entries_q, in_swq_count);
+
+  a_fv_count_kept :
+  assert property (quiet |-> in_swq_count == entries_q + joined - fired)
+  else $error("queue went from %0d to %0d with no flush or sync rule", entries_q, in_swq_count);
+
+  a_fv_host_verdict :
+  assert property (ages_checked |-> (in_push_done == (csr_push_req && host_age == VERDICT_AGE)))
+  else $error("host verdict %0b at age %0d", in_push_done, host_age);
+
+  a_fv_engine_verdict :
+  assert property (ages_checked |-> (!in_eng_push_done || eng_age == VERDICT_AGE) &&
+      (!(eng_push_req && eng_age == VERDICT_AGE && eng_clean) || in_eng_push_done))
+  else
+    $error(
+        "engine verdict %0b at age %0d, request %0b, revert %0b, clean %0b, sync %0b, flush %0b",
+        in_eng_push_done,
+        eng_age,
+        eng_push_req,
+        eng_push_revert,
+        eng_clean,
+        in_sync_s1,
+        eng_flush
+    );
+
+endmodule
+
+bind tmo_in tmo_in_fv_chk u_in_fv_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .csr_push_req    (csr_push_req),
+    .csr_push_bank   (csr_push_bank),
+    .csr_push_idx    (csr_push_idx),
+    .csr_flush_host  (csr_flush_host),
+    .in_push_done    (in_push_done),
+    .in_push_ok      (in_push_ok),
+    .eng_push_req    (eng_push_req),
+    .eng_push_bank   (eng_push_bank),
+    .eng_push_idx    (eng_push_idx),
+    .eng_push_revert (eng_push_revert),
+    .eng_flush       (eng_flush),
+    .in_eng_push_done(in_eng_push_done),
+    .in_eng_push_ok  (in_eng_push_ok),
+    .in_valid_s1     (in_valid_s1),
+    .in_idx_s1       (in_idx_s1),
+    .in_bank_s1      (in_bank_s1),
+    .in_sync_s1      (in_sync_s1),
+    .in_count        (in_count),
+    .in_swq_count    (in_swq_count),
+    .in_sync_busy    (in_sync_busy),
+    .in_ev_fire      (in_ev_fire),
+    .in_ev_fire_bank (in_ev_fire_bank),
+    .in_ev_fire_src  (in_ev_fire_src),
+    .in_ev_late      (in_ev_late)
+);

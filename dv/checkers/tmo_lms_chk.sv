@@ -307,3 +307,79 @@ bind tmo_lms tmo_lms_chk #(
     .lms_step          (blk_step),
     .lms_passes        (blk_passes)
 );
+
+// ENGINE PROGRESS
+// Twin of the formal proof lms_seq: a block that reached the alignment ends in
+// a write-back, a rejection or a halt within the specification's 150,000
+// clocks. The proof assumes each phase's own bound, and here the phases run.
+module tmo_lms_seq_fv_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       reg_abort,
+    input logic [3:0] seq_state,
+    input logic       seq_rej,
+    input logic       seq_upd_blocks
+);
+
+  `include "tmo_adp_defs.vh"
+
+  localparam int BLOCK_LIMIT = 150000;
+
+  wire in_block = seq_state inside {TMO_ADP_ST_ALIGN, TMO_ADP_ST_PREPASS, TMO_ADP_ST_WHITEN,
+      TMO_ADP_ST_LMS, TMO_ADP_ST_WRITE, TMO_ADP_ST_REVERT};
+
+  logic [3:0] state_q;
+  logic       block_q;
+  logic       ended_q;
+  logic       revert_q;
+  logic       aborted;
+  int         block_clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= TMO_ADP_ST_IDLE;
+      block_q   <= 1'b0;
+      ended_q   <= 1'b0;
+      revert_q  <= 1'b0;
+      aborted   <= 1'b0;
+      block_clk <= 0;
+    end else begin
+      state_q  <= seq_state;
+      block_q  <= in_block;
+      ended_q  <= seq_rej | seq_upd_blocks;
+      revert_q <= seq_state == TMO_ADP_ST_REVERT;
+      if (seq_state == TMO_ADP_ST_ALIGN && state_q != TMO_ADP_ST_ALIGN) begin
+        block_clk <= 1;
+        aborted   <= reg_abort;
+      end else if (in_block) begin
+        block_clk <= block_clk + 1;
+        aborted   <= aborted | reg_abort;
+      end else begin
+        block_clk <= 0;
+        aborted   <= 1'b0;
+      end
+    end
+  end
+
+  a_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) in_block |-> block_clk < BLOCK_LIMIT)
+  else $error("block still running after %0d clocks", block_clk);
+
+  // An abort ends a block on its own.
+  a_block_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_q && !in_block && !aborted |->
+      ended_q || seq_state == TMO_ADP_ST_HALTED ||
+      (revert_q && seq_state == TMO_ADP_ST_IDLE))
+  else $error("block left state %0d with no write-back, rejection or halt", state_q);
+
+endmodule
+
+bind tmo_lms_seq tmo_lms_seq_fv_chk u_seq_fv_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_abort     (reg_abort),
+    .seq_state     (seq_state),
+    .seq_rej       (seq_rej),
+    .seq_upd_blocks(seq_upd_blocks)
+);
