@@ -132,6 +132,7 @@ def main():
         return 1
 
     results = []
+    begin = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(lambda row: run_one(row, args), rows):
             name, engine, depth, status, seconds, note = result
@@ -143,7 +144,7 @@ def main():
             results.append(verdict)
     passed = results.count("PASS")
     failed = len(results) - passed
-    print("formal: %d passed, %d failed" % (passed, failed))
+    print("formal: %d passed, %d failed (%.0f s)" % (passed, failed, time.time() - begin))
     return 0 if failed == 0 else 1
 
 

@@ -4,13 +4,16 @@ watch
 fire
 
 [options]
-mode bmc
-count: depth 30
+count: mode prove
+watch: mode bmc
 watch: depth 10
+fire: mode bmc
 fire: depth 37
 
 [engines]
-smtbmc yices
+count: abc pdr
+watch: smtbmc yices
+fire: smtbmc yices
 
 [script]
 verilog_defaults -add -I rtl/include

@@ -303,11 +303,11 @@ module tmo_fv_swq (
   wire [2:0] fired = {2'd0, in_ev_fire};
 
   // PROPERTIES
-  // Three proofs share the harness. The occupancy and verdicts reach a depth
-  // of 30 clocks and the watched entry, which is far slower to solve, 10.
-  // An entry can fire no earlier than 34 clocks after reset, because a push
-  // must lead the count by 64 samples, so the firing checks run alone to 37
-  // clocks, with the restrictions above.
+  // Three proofs share the harness. The occupancy and verdicts are proved
+  // for all clocks, and the watched entry, which is far slower to solve, to
+  // 10 clocks. An entry can fire no earlier than 34 clocks after reset,
+  // because a push must lead the count by 64 samples, so the firing checks
+  // run alone to 37 clocks, with the restrictions above.
   always @(posedge clk) begin
     if (started) begin
 `ifdef TMO_FV_FIRE
