@@ -277,7 +277,7 @@ bind tmo_in tmo_in_chk u_in_chk (
 );
 
 // SWAP QUEUE BY ITS PORTS
-// Twin of the formal proofs swq_count and swq_watch. One host or engine entry
+// Twin of the formal proofs swq_count, swq_watch and swq_fire. One host or engine entry
 // is watched at a time, the next to join once the last has left, and the
 // effect of each edge is judged in the clock after it from stage 1. The
 // verdict ages hold only where the pushers keep the rules that the proofs
