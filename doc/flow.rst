@@ -20,6 +20,7 @@ Target              What it runs
 ``synth``           synthesis of the full build at the slow corner
 ``nmse``            NMSE of the datapath against the double-precision model
 ``mutants``         the mutants of the units in ``MUTANT_UNITS``
+``formal``          the SymbiYosys proofs of ``dv/formal/proofs.tsv``
 ``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
                     the simulator alone
 ``mutant_unit_<u>`` one simulator run of a unit testbench (``in``, ``csr``,
@@ -94,6 +95,43 @@ written reason in the SDC:
 * the synchronized reset net is ideal in synthesis, because it stays
   unbuffered until placement. Its recovery checks are timed after layout,
   where ``TMO_RESET_TIMED`` is set in the environment.
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs listed in ``dv/formal/proofs.tsv``, three at a
+time (``FORMAL_JOBS``), each in ``build/formal/<proof>`` with its log beside
+it. ``PROOFS="lock bank"`` runs a subset. Each proof is one task of a
+SymbiYosys file in ``dv/formal``, and its harness ``tmo_fv_<name>.sv``
+instantiates the unit under proof by its ports, drives every input freely
+and states the rules of the units around it as assumptions. A proof that
+needs a smaller size sets a parameter that the RTL already has. No proof
+changes the RTL or reads a copy of it.
+
+The run prints one line per proof with its name, engine, depth (``bounded N``
+for a bounded model check of N clocks from reset, or ``unbounded``), the
+verdict and the time, and ends with ``formal: N passed, N failed`` and the
+time of the whole run. Only a
+proof that SymbiYosys reports as ``PASS`` passes. A failed assertion, an
+undecided induction, an error in any step, a missing tool and a run longer
+than ``FORMAL_TIMEOUT`` (900 s) are failures, and the target then exits
+non-zero. The engine and depth are read from the ``.sby`` file itself, so the
+line always names what ran.
+
+The harnesses keep to what Yosys proves: immediate assertions and
+assumptions inside ``always`` blocks, with registers of the harness for any
+history. Each property is written again as concurrent SVA in a bound checker
+in ``dv/checkers``, where the simulator and Verilator check it in the tests
+(see Top-level test plan, section Formal proofs). The queue and lock
+harnesses keep the logic of ``tmo_swq`` and are read by Yosys' own Verilog
+frontend. The others are read by ``read_slang``, which gives a function that
+is called from several processes (``below`` in ``tmo_swq``) one set of
+conflicting drivers. The latency proof reads ``tmo_swq`` too, but none of its
+logic reaches the valid and it is removed before the check.
+
+Each harness was checked by planting one fault in a copy of the RTL and
+seeing its proof fail. Those faults are listed in the test plan and are not
+kept as switches.
 
 Mutants
 -------

@@ -288,6 +288,159 @@ failed. One test alone:
 
    make -f dv/tb/tb.mk tb-vl-full-push_order
 
+Formal proofs
+-------------
+
+The proofs complement the testbench on the rules that random stimulus can
+miss. Each one is a SymbiYosys task with its own harness in ``dv/formal``,
+and ``make formal`` runs them all (see Build flow, section Formal
+proofs). A bounded proof checks every input sequence of the given number of
+clocks from reset, and an unbounded one every reachable state. The times were
+measured by ``make formal`` on the 8-core machine with three proofs at a time,
+while other builds shared it. The whole run took 386 s, set by swq_fire,
+against the 8 minutes that CI allows it.
+
+================= ============= =========== ======= ===========================================
+Proof             Engine        Depth       Time    Property
+================= ============= =========== ======= ===========================================
+swq_count         abc pdr       unbounded   37 s    Queue entries change only by a join, a
+                                                    firing, a flush or the sync rule, a firing
+                                                    removes exactly one, and every push gets its
+                                                    verdict in the third clock of its request or
+                                                    of its last restart.
+swq_watch         smtbmc yices  10 clocks   71 s    A watched host or engine entry: every later
+                                                    entry joins at least two samples behind it, a
+                                                    revert joins only an empty queue, it is never
+                                                    behind the count outside a sync check, and
+                                                    SWAP_LATE rises when the sync rule drops it.
+swq_fire          smtbmc yices  37 clocks   386 s   A watched host entry fires on the beat that
+                                                    carries its index, on either lane, with its
+                                                    bank on the right lanes, every entry that
+                                                    fires before it lies before it, and a firing
+                                                    removes exactly one entry.
+lock              abc pdr       unbounded   43 s    An unlocked bank is not active and is named
+                                                    by no beat in stages 1 to 17.
+bank              smtbmc yices  20 clocks   6 s     Every term of a stage-18 sample holds the
+                                                    parts and sums of the bank its lane's tag
+                                                    names, as the write rules leave that bank.
+latency_full,     abc pdr       unbounded   26 s,   A beat accepted at edge t is presented after
+latency_nocross,                            21 s,   edge t+31 and no other valid leaves, in each
+latency_noadp                               8 s     build, bypass and every setting included.
+axil_adp,         abc pdr       unbounded   2 s,    No ready while reset is low, at most one
+axil_noadp                                  2 s     write and one read open, no response without
+                                                    a request, and every response within 6 clocks.
+cap_addr3,        abc pdr       unbounded   4 s,    Each address of both RAMs of a stream is
+cap_addr4                                   9 s     written at most once per block, and exactly
+                                                    once when a kept block is complete.
+lms_seq           smtbmc yices  unbounded   3 s     A block that reached the alignment ends in a
+                  (induction)                       write-back, a rejection or a halt within
+                                                    127,216 clocks, under the 150,000 of the
+                                                    specification.
+================= ============= =========== ======= ===========================================
+
+What each proof assumes:
+
+* swq_count, swq_watch and swq_fire drive ``tmo_in`` whole, 64-bit counter
+  included. The host and engine requests hold their fields until the
+  verdict, the host never pushes within two clocks of an engine request,
+  and the engine withdraws a push after a moving sync (flushing in the next
+  clock) or after its own flush, as ``tmo_csr`` and ``tmo_lms_seq`` do.
+  Loads and push indices lie within 256 samples below 2^8, 2^32, 2^63 or
+  2^64, because with 64 free bits the solver stalls after eight clocks.
+  swq_fire also has no sync, no engine push and a beat in every clock.
+* lock drives ``tmo_in`` with every input free.
+* bank drives ``tmo_cnv_bank`` with one term per bank and assumes what lock
+  proves: a bank named by a beat in stages 1 to 17 is locked. Stages 2 to 17
+  are a plain delay of the stage-1 tags, as in ``tmo_bfg``, and start with
+  any beats in them.
+* latency drives ``tmo_dpd`` with every input free after one clock of reset.
+  Only ``m_axis_tx_tvalid`` is observed, so synthesis in the proof removes
+  the datapath.
+* axil drives ``tmo_csr`` as an AXI4-Lite master that holds valid and its
+  payload until the handshake. The swap queue gives a push verdict within
+  TMO_PUSH_CLK clocks, the banks answer a read in two clocks and the engine
+  window in one.
+* cap drives ``tmo_cap_wr`` (its ADDR_W of 3 and 4, so 16 and 32 samples a
+  block) as ``tmo_cap`` does: an arm stops the block in its own clock, the
+  lane order is fixed by the first beat, a stopped or complete block takes
+  no more beats, and every load inside a block is a beat.
+* lms_seq drives ``tmo_lms_seq`` and assumes that each phase answers within
+  its row of the table in Tomelloso-DPD adaptation side, section Clocks per
+  block (alignment 46,621, pre-pass 3,204, whitening 3,042, three main passes
+  73,944, write-back 400, and a revert's push verdict 5), and that no abort
+  arrives during the block.
+
+Each property is written again as concurrent SVA in a bound checker, so the
+tests check it with the real neighbours in place of the assumptions:
+
+================= ============================================================
+Proof             Checker module (file)
+================= ============================================================
+swq_*             ``tmo_in_fv_chk`` (``tmo_in_chk.sv``), all entries watched in
+                  turn; the verdict ages are skipped after host and engine
+                  wait together
+lock              ``tmo_dpd_lock_fv_chk`` (``tmo_dpd_chk.sv``)
+bank              ``tmo_cnv_bank_fv_chk`` (``tmo_cnv_chk.sv``), all 47 terms
+latency_*         the latency assertion of ``tmo_dpd_chk``
+axil_*            ``tmo_csr_fv_chk`` (``tmo_axil_chk.sv``) and the reset and
+                  one-at-a-time assertions of ``tmo_axil_chk``; a transfer
+                  that waited on a slower answer is not timed
+cap_*             ``tmo_cap_wr_fv_chk`` (``tmo_cap_chk.sv``), at 4,096 samples
+lms_seq           ``tmo_lms_seq_fv_chk`` (``tmo_lms_chk.sv``), against 150,000
+                  clocks
+================= ============================================================
+
+One proof of each harness was seen to fail on a fault planted in a copy of
+the RTL:
+
+=============== ==============================================================
+Proof           Fault
+=============== ==============================================================
+swq_count       the verdict comes one clock early (``tmo_swq``); a push that
+                overwrites the head instead of joining behind the tail failed
+                the same properties checked to 30 clocks by smtbmc in 7 s, but
+                pdr had not found it when it was stopped after four minutes
+swq_watch       the sync rule drops no host entry (``tmo_swq``)
+swq_fire        the lane-1 match of the head is removed, and separately a fired
+                entry stays in the queue (``tmo_swq``)
+lock            the active bank is left out of the lock (``tmo_in``)
+bank            a host write ignores the lock (``tmo_cnv_bank``)
+latency_full    the valid pipeline of ``tmo_out`` is one stage short
+axil_adp        the write channel stays open while a write is in flight, and
+                separately ``rd_open_q`` leaves reset high (``tmo_csr_axil``)
+lms_seq         the write-back waits for ``wb_done`` only in continuous mode
+                (``tmo_lms_seq``); the induction fails, with no trace from reset
+cap_addr3       an even block ends one beat early (``tmo_cap_wr``)
+=============== ==============================================================
+
+Not proved:
+
+* Firing with syncs, engine entries or gaps in the stream, and any firing
+  more than three clocks after the earliest possible one, are not proved. A
+  push must lead the count by 64 samples, so no entry is due before clock
+  34, and the 64-bit queue solves to 10 clocks with the watched entry and to
+  37 with the firing checks alone. A count-width and lead parameter on
+  ``tmo_in`` and ``tmo_swq`` would let the queue be proved at a small size.
+* swq_watch and swq_fire are bounded. pdr on either harness had not
+  finished after seven minutes, and k-induction was not tried, because the
+  watched entry's place in the queue is internal state that it would need
+  as an invariant.
+* bank holds one term per bank and 20 clocks. The solver stalls at 21.
+* The capture proofs count writes per address. They do not check which
+  sample lands at which address, and a fault that shifts every odd-block
+  address by one, wrapping the last, passes them.
+* lms_seq accepts a revert that ends in IDLE, which happens only for a revert
+  held through an abort. Without it the induction fails on a state with the
+  abort flag set, which the proof's own rules never reach. The fault planted
+  for lms_seq shows as a failed induction step, not as a trace from reset,
+  because a trace would need more than 400 clocks.
+* The lock fault that shortens the drain to 15 clocks needs about 40 clocks
+  to show, and pdr had not found it when it was stopped after four minutes.
+  The fault that leaves the active bank unlocked fails at once.
+* Only one task of each harness had a fault planted: latency_nocross,
+  latency_noadp, axil_noadp and cap_addr4 share the harness and the fault
+  class of their neighbours.
+
 Not covered here
 ----------------
 
