@@ -52,9 +52,10 @@ Stream timing
 * ``sync`` and ``tx_on`` are sampled with each accepted beat. A sync is taken
   on its rising edge, so a level held high is one sync. It is recognized only
   at edges where ``s_axis_tx_tready`` is high, and the level before the first
-  such edge counts as low. Every sync that moves the count restarts a host
-  push that is in check, so a push waits while such syncs keep arriving. A sync in a clock
-  without an accepted beat is held and applies to the next beat. The beat
+  such edge counts as low. A sync that moves the count restarts a host push
+  that is in check, once, and a second one ends it with the rejection SYNC,
+  so a push is answered even while such syncs keep arriving. A sync in a
+  clock without an accepted beat is held and applies to the next beat. The beat
   that a sync applies to gives lane 0 the SYNC_LOAD value.
 * The ready outputs are low in reset and rise in the clock after the
   synchronized release. They never fall outside reset.
@@ -177,10 +178,24 @@ Swap push
 A write to SWAP_PUSH accepted at edge e is checked against the running count
 after edge e, as the specification describes, and its response comes after
 the verdict: OKAY when the entry joins the queue, SLVERR with SWAP_REJECTED
-when it is rejected. SWAP_STATUS 12:10 then holds the reason: 1 FULL, 2 LEAD,
-3 ORDER, 4 BUSY. BUSY means that the adaptation engine owns the queue; such a
-push is refused at once and never reaches the queue. The reason stays until
-another host push is rejected.
+when it is rejected. SWAP_STATUS 12:10 then holds the reason:
+
+==== ====== ===============================================================
+Code Name   The push
+==== ====== ===============================================================
+1    FULL   found four entries in the queue
+2    LEAD   was less than 64 samples ahead of the count, or behind it
+3    ORDER  was less than two samples after the last entry, or was a revert
+            push that found the queue not empty
+4    BUSY   was refused at once because the adaptation engine owns the
+            queue, and never reached it
+5    FAR    was more than 2^62 samples ahead of the count
+6    SYNC   was in a check that two syncs moving the count had restarted
+==== ====== ===============================================================
+
+The reason stays until another host push is rejected. The verdict of a push
+accepted at edge e falls at edge e+3, or by edge e+5 when a sync moves the
+count during the check.
 
 Coefficient writes
 ~~~~~~~~~~~~~~~~~~
@@ -209,7 +224,8 @@ host push and engine push in one clock          host first; the engine push is c
                                                 the host verdict
 push verdict and a swap firing at one edge      a full queue stays full for that verdict
 sync that moves the count during a push check   host push: the check restarts against the new
-                                                count; engine push: cancelled; revert push:
+                                                count, and a second such sync ends it with
+                                                SYNC; engine push: cancelled; revert push:
                                                 the check restarts with index C + 66
 sync that moves the count on the beat of a due  no swap fires; the sync rule decides the entry
 swap

@@ -310,16 +310,35 @@ case. A push is rejected, in this order of precedence:
 1. FULL, when the queue holds four entries in the clock before the verdict
    edge (an entry that fires at the verdict edge does not make room);
 2. LEAD, when ``d(idx, C) < 64`` (TMO_MIN_LEAD);
-3. ORDER, when ``d(idx, tail) < 2`` for the tail entry held at the start of
-   the check, or for the tail entry left by a sync rule that acts during the
-   check or at its verdict edge, or when a revert push finds the queue not
-   empty at the start of its check.
+3. FAR, when ``d(idx, C) > 2^62`` (TMO_MAX_LEAD);
+4. ORDER, when ``d(idx, T) < 2`` (TMO_MIN_GAP) for the tail T defined
+   below, or when a revert push finds the queue not empty after edge e.
 
-Two entries therefore never fall in one beat, and a revert entry is always
-at the head. A revert push carries no index of its own. tmo_in gives it
+A push is therefore accepted only when ``64 <= d(idx, C) <= 2^62``, which is
+the same as ``idx - C`` modulo 2^64, read as unsigned, lying between 64 and
+2^62. At 983.04 Msps, 2^62 samples are about 149 years, so the limit costs
+nothing in use. It keeps every queued entry within a quarter of the index
+range of the count, which the order of the queue relies on (see Index range).
+
+The tail T that a push is compared against depends on whether a sync check
+(see Sync rule) is running at edge e, that is, whether a sync moved the
+count at edge e, e-1 or e-2:
+
+* with no sync check running, T is the last entry held after edge e;
+* with one running, its rule acts at edge e+1, e+2 or e+3, and T is the last
+  host entry that the rule keeps. The entries held after edge e were checked
+  against the count before the sync and are not compared. A revert entry
+  that the rule moves is not compared either, since a push that passes LEAD
+  is at least two samples past ``L + 64``.
+
+When there is no such entry, ORDER applies only to a revert push. Two
+entries therefore never fall in one beat, and a revert entry is always at
+the head. A revert push carries no index of its own. tmo_in gives it
 ``C + 66``, where C is the count its check starts, or restarts, against, so
-it passes LEAD by construction. The engine pushes a revert only when it halts, and then the
-queue holds none of its entries and the host cannot push.
+it passes LEAD and FAR by construction. The engine pushes a revert only when
+it halts, and then the queue holds none of its entries and the host cannot
+push. An engine push lies SWAP_LEAD samples (at most 65,535) ahead of a
+count two clocks old, so FAR never applies to it.
 
 Firing
 ~~~~~~
@@ -343,28 +362,40 @@ edge:
 
 * every engine entry is dropped, since the engine abandons its block anyway;
 * a revert entry (always at the head) is moved to ``L + 64``;
-* every host entry with ``d(idx, L) < 64`` is dropped, and so is every host
-  entry with ``d(idx, L) < 66`` when a revert entry was moved.
+* every host entry with ``d(idx, L) < 64`` or ``d(idx, L) > 2^62`` is
+  dropped, and so is every host entry with ``d(idx, L) < 66`` when a revert
+  entry was moved.
 
-Each dropped entry sets SWAP_LATE, also when a flush at the same edge removes
-it. An entry that joins the queue at edge t+3 was checked against the new
-count and is left alone. A second sync that moves the count at edge t+1 or
-t+2 restarts the check with its own L. One at edge t+3 starts a new check
-after the first has acted. A sync that reloads the running count changes
-nothing.
+A host entry is kept, in other words, only when it could be pushed against
+the count L. A sync that moves the count back can leave an entry more than
+2^62 ahead, and the rule drops it as it drops a late one, so the queue never
+holds an entry that it could not have accepted. Each dropped entry sets
+SWAP_LATE, also when a flush at the same edge removes it. An entry that
+joins the queue at edge t+3 was checked against the new count and is left
+alone. A second sync that moves the count at edge t+1 or t+2 restarts the
+check with its own L. One at edge t+3 starts a new check after the first has
+acted. A sync that reloads the running count changes nothing.
 
 A push in check reacts to a sync that moves the count at edge s, where the
 push was accepted at e and e < s < e+3:
 
 * a host push starts its check again against the count after edge s and gets
-  its verdict at s+3, so it cannot join the queue already late;
+  its verdict at s+3, so it cannot join the queue already late. It does so
+  once. A second sync that moves the count at edge s2, with s < s2 < s+3,
+  ends the check with the rejection SYNC at edge s2+1, so a host push always
+  has its verdict by edge e+5;
 * an engine push is cancelled without a verdict, since the engine abandons
   its block and withdraws the request when it sees the sync;
-* a revert push starts its check again at s with a new index, so the safety
-  revert still happens.
+* a revert push starts its check again at s with a new index, at every such
+  sync, so the safety revert still happens once the syncs stop. The engine
+  stays busy meanwhile and host pushes are refused at once.
 
-A sync at the accept edge itself is part of the count that the push is
-checked against, and one at the verdict edge leaves the verdict alone.
+A restarted check counts as accepted at s for the tail T and for the
+revert's empty-queue test, so its T is the last host entry kept by the rule
+of the sync at s. A sync at the accept edge itself is part of the count that
+the push is checked against, and one at the verdict edge leaves the verdict
+alone. SYNC is not subject to the order of precedence above, since the
+check ends before the other tests decide.
 
 Flushes
 ~~~~~~~
@@ -373,7 +404,54 @@ A write of SWAP_CTRL.FLUSH accepted at edge e removes every host entry at
 edge e+1, and an entry joining at e+1 stays. Clearing the adaptation enable
 removes every engine entry and cancels an engine push in check. A revert
 entry, and a revert push in check, stay. An entry that fires at the edge of
-a flush takes effect.
+a flush takes effect. A flush during a push check leaves T as defined above,
+even when it removes that entry, so the push can be refused ORDER against an
+entry that is gone. Every entry that stays is T or lies ahead of it.
+
+Index range
+~~~~~~~~~~~
+
+The queue compares indices only through d, which gives the true order of
+two indices when they lie less than 2^63 apart. The FAR limit keeps every
+distance that decides the order well inside that range. Whenever no sync
+check is running, the queue holds two invariants:
+
+* every entry lies 0 to 2^62 samples ahead of the count,
+  ``0 <= d(idx, C) <= 2^62``;
+* every entry lies at least two samples after the entry ahead of it.
+
+They hold for these reasons:
+
+* a push joins only with ``64 <= d(idx, C) <= 2^62`` against a count that is
+  at most six samples older than the count at the verdict edge;
+* between syncs the count only advances, and the head fires on the beat that
+  holds its index, so a lead only shrinks and never goes below zero;
+* the rule keeps only host entries with ``64 <= d(idx, L) <= 2^62`` and puts
+  a revert entry at ``L + 64``. The count after edge t+3 is L+2 to L+8, so
+  every kept entry lies 56 to 2^62 - 2 ahead of it. A push that joins at edge
+  t+3 was accepted at t and checked against ``L + 2``;
+* two kept entries x and y, x ahead of y, had ``2 <= y - x <= 2^62`` before
+  the sync. Their leads from L both lie in [64, 2^62] and differ by y - x
+  modulo 2^64. A difference of two such leads lies within ``+-2^62``, so it
+  equals y - x and the kept entries stay in order.
+
+The ORDER test then compares a push with the true last entry, and its
+distance is always below 2^63 in magnitude:
+
+* with no sync check running at e, the push and T both lie 0 to 2^62 ahead of
+  C, so ``|d(idx, T)| <= 2^62``;
+* with one running, T lies 64 to 2^62 ahead of L and the push 64 to 2^62
+  ahead of a count that is L+2 to L+6, so ``d(idx, T)`` lies between
+  ``66 - 2^62`` and ``2^62 - 58``. The push lies at least two samples after a
+  revert entry moved to ``L + 64`` for the same reason.
+
+The entries that stay until the verdict are T and the entries ahead of it,
+less those that fire or are flushed or dropped, so a push that passes ORDER
+joins behind all of them. The LEAD, FAR and rule tests classify the distance
+of any index from C or L and need no range, and firing compares indices for
+equality. Without the limit an accepted entry could lie up to 2^63 - 1
+ahead, and after a sync that moves the count back two entries of the queue
+could lie more than 2^63 apart, where d reads their order the wrong way.
 
 Bank lock
 ~~~~~~~~~

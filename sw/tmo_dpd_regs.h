@@ -113,6 +113,8 @@
 #define TMO_SWS_REJ_LEAD 2u
 #define TMO_SWS_REJ_ORDER 3u
 #define TMO_SWS_REJ_BUSY 4u
+#define TMO_SWS_REJ_FAR 5u
+#define TMO_SWS_REJ_SYNC 6u
 
 /* ADAPTATION WINDOW, byte offsets from TMO_REG_ADP_BASE */
 #define TMO_ADP_REG_CTRL 0x00u
