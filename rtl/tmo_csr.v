@@ -39,7 +39,7 @@ module tmo_csr #(
     output wire        csr_flush_host,
     input  wire        in_push_done,
     input  wire        in_push_ok,
-    input  wire [ 1:0] in_push_rej,
+    input  wire [ 2:0] in_push_rej,
     input  wire [63:0] in_count,
     input  wire        in_active_bank,
     input  wire [ 1:0] in_bank_lock,
@@ -335,7 +335,7 @@ module tmo_csr #(
       if (push_busy) begin
         reason_q <= TMO_SWS_REJ_BUSY;
       end else if (push_rejected) begin
-        reason_q <= {1'b0, in_push_rej};
+        reason_q <= in_push_rej;
       end
       flush_q <= wr_swap_ctrl & s_axil_wdata[TMO_SWP_CTRL_FLUSH];
     end

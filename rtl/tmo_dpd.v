@@ -64,7 +64,7 @@ module tmo_dpd #(
   wire               csr_flush_host;
   wire               in_push_done;
   wire               in_push_ok;
-  wire [        1:0] in_push_rej;
+  wire [        2:0] in_push_rej;
   wire               eng_push_req;
   wire               eng_push_bank;
   wire [       63:0] eng_push_idx;

@@ -1,62 +1,58 @@
 // Bank swap queue: push checks, firing on the sample index and the sync rule.
-module tmo_swq (
-    input  wire        clk,
-    input  wire        rst_n,
+module tmo_swq #(
+    parameter integer IDX_W = 64  // sample index width, a multiple of four, at least 16
+) (
+    input  wire               clk,
+    input  wire               rst_n,
     // running count and the beat at the coming edge
-    input  wire [63:0] swq_count,
-    input  wire [31:0] swq_count_hi_inc,
-    input  wire        swq_beat,
-    input  wire        swq_moved,
+    input  wire [  IDX_W-1:0] swq_count,
+    input  wire [IDX_W/2-1:0] swq_count_hi_inc,
+    input  wire               swq_beat,
+    input  wire               swq_moved,
     // count-moving sync applied at the last edge, with its load value
-    input  wire        swq_moved_s1,
-    input  wire [63:0] swq_load_s1,
+    input  wire               swq_moved_s1,
+    input  wire [  IDX_W-1:0] swq_load_s1,
     // host push
-    input  wire        csr_push_req,
-    input  wire        csr_push_bank,
-    input  wire [63:0] csr_push_idx,
-    input  wire        csr_flush_host,
-    output wire        swq_push_done,
-    output wire        swq_push_ok,
-    output wire [ 1:0] swq_push_rej,
+    input  wire               csr_push_req,
+    input  wire               csr_push_bank,
+    input  wire [  IDX_W-1:0] csr_push_idx,
+    input  wire               csr_flush_host,
+    output wire               swq_push_done,
+    output wire               swq_push_ok,
+    output wire [        2:0] swq_push_rej,
     // engine push
-    input  wire        eng_push_req,
-    input  wire        eng_push_bank,
-    input  wire [63:0] eng_push_idx,
-    input  wire        eng_push_revert,
-    input  wire        eng_flush,
-    output wire        swq_eng_push_done,
-    output wire        swq_eng_push_ok,
+    input  wire               eng_push_req,
+    input  wire               eng_push_bank,
+    input  wire [  IDX_W-1:0] eng_push_idx,
+    input  wire               eng_push_revert,
+    input  wire               eng_flush,
+    output wire               swq_eng_push_done,
+    output wire               swq_eng_push_ok,
     // firing at the coming edge
-    output wire        swq_fire,
-    output wire        swq_fire_lane1,
-    output wire        swq_fire_bank,
-    output wire [ 1:0] swq_fire_src,
+    output wire               swq_fire,
+    output wire               swq_fire_lane1,
+    output wire               swq_fire_bank,
+    output wire [        1:0] swq_fire_src,
     // queue state
-    output wire [ 2:0] swq_entries,
-    output wire [ 2:0] swq_eng_entries,
-    output wire [ 1:0] swq_target,
-    output wire        swq_push_busy,
-    output wire        swq_sync_busy,
-    output wire        swq_late
+    output wire [        2:0] swq_entries,
+    output wire [        2:0] swq_eng_entries,
+    output wire [        1:0] swq_target,
+    output wire               swq_push_busy,
+    output wire               swq_sync_busy,
+    output wire               swq_late
 );
 
   `include "tmo_defs.vh"
 
   localparam integer DEPTH = TMO_SWQ_DEPTH;
-  localparam integer IDX_W = TMO_IDX_W;
-  localparam integer HALF_W = TMO_HALF_W;
+  localparam integer HALF_W = IDX_W / 2;
   localparam integer SRC_W = TMO_SRC_W;
   localparam integer REJ_W = TMO_REJ_W;
   localparam integer CNT_W = TMO_SWQ_CNT_W;
   localparam integer SLOT_W = 2;
 
   // High-half distance flags, resolved a clock after the adds
-  localparam integer HI_BORROW = 0;
-  localparam integer HI_NEG = 1;
-  localparam integer HI_NEG_DEC = 2;
-  localparam integer HI_ZERO = 3;
-  localparam integer HI_ZERO_DEC = 4;
-  localparam integer HI_W = 5;
+  localparam integer HI_W = TMO_DIST_W;
 
   localparam [HALF_W-1:0] LEAD_LIMIT = TMO_MIN_LEAD;
   localparam [HALF_W-1:0] ORDER_LIMIT = TMO_MIN_GAP;
@@ -78,9 +74,25 @@ module tmo_swq (
     reg neg;
     reg zero;
     begin
-      neg   = hi[HI_BORROW] ? hi[HI_NEG_DEC] : hi[HI_NEG];
-      zero  = hi[HI_BORROW] ? hi[HI_ZERO_DEC] : hi[HI_ZERO];
+      neg   = hi[TMO_DIST_BORROW] ? hi[TMO_DIST_NEG_DEC] : hi[TMO_DIST_NEG];
+      zero  = hi[TMO_DIST_BORROW] ? hi[TMO_DIST_ZERO_DEC] : hi[TMO_DIST_ZERO];
       below = neg | (zero & lo_below);
+    end
+  endfunction
+
+  // d > 2^(IDX_W - 2), the farthest lead, from the high-half flags and a
+  // nonzero low half
+  function beyond;
+    input [HI_W-1:0] hi;
+    input lo_nonzero;
+    reg neg;
+    reg top;
+    reg rest;
+    begin
+      neg    = hi[TMO_DIST_BORROW] ? hi[TMO_DIST_NEG_DEC] : hi[TMO_DIST_NEG];
+      top    = hi[TMO_DIST_BORROW] ? hi[TMO_DIST_TOP_DEC] : hi[TMO_DIST_TOP];
+      rest   = hi[TMO_DIST_BORROW] ? hi[TMO_DIST_REST_DEC] : hi[TMO_DIST_REST];
+      beyond = ~neg & top & (rest | lo_nonzero);
     end
   endfunction
 
@@ -105,12 +117,15 @@ module tmo_swq (
   reg  [       IDX_W-1:0] chk_idx;
   reg  [       IDX_W-1:0] chk_count;
   reg  [       IDX_W-1:0] chk_tail;
-  reg                     chk_had;
+  reg                     chk_had;  // a tail to compare, with no sync check running
+  reg                     chk_any;  // queue not empty, for a revert push
+  reg                     chk_again;  // a host push restarted once
   reg  [       IDX_W-1:0] chk_rule_tail;  // tail left by a sync rule at the capture edge
   reg                     chk_rule_had;
   reg  [       IDX_W-1:0] chk_prev;
   reg  [        HI_W-1:0] chk_lead_hi;
   reg                     chk_lead_lo;
+  reg                     chk_lead_nz;
   reg  [        HI_W-1:0] chk_tail_hi;
   reg                     chk_tail_lo;
   reg  [        HI_W-1:0] chk_rule_hi;
@@ -189,9 +204,11 @@ module tmo_swq (
   wire [DEPTH*HI_W-1:0] sync_hi_new;
   wire [     DEPTH-1:0] sync_lead_new;
   wire [     DEPTH-1:0] sync_behind_new;
+  wire [     DEPTH-1:0] sync_nz_new;
   reg  [DEPTH*HI_W-1:0] sync_hi;
   reg  [     DEPTH-1:0] sync_lead;  // low half of d(idx, L) under 64
   reg  [     DEPTH-1:0] sync_behind;  // low half of d(idx, L) under 66
+  reg  [     DEPTH-1:0] sync_nz;  // low half of d(idx, L) not zero
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,26 +221,21 @@ module tmo_swq (
   generate
     for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_sync_dist
       wire [HALF_W-1:0] lo;
-      wire              borrow;
-      wire              neg;
-      wire              neg_dec;
-      wire              zero;
-      wire              zero_dec;
 
-      tmo_swq_dist u_dist (
-          .dist_a       (q_idx[slot_g*IDX_W+:IDX_W]),
-          .dist_b       (rule_load),
-          .dist_lo      (lo),
-          .dist_borrow  (borrow),
-          .dist_neg     (neg),
-          .dist_neg_dec (neg_dec),
-          .dist_zero    (zero),
-          .dist_zero_dec(zero_dec)
+      tmo_swq_dist #(
+          .IDX_W (IDX_W),
+          .FLAG_W(HI_W)
+      ) u_dist (
+          .dist_a (q_idx[slot_g*IDX_W+:IDX_W]),
+          .dist_b (rule_load),
+          .dist_lo(lo),
+          .dist_hi(sync_hi_new[slot_g*HI_W+:HI_W])
       );
 
-      assign sync_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
       assign sync_lead_new[slot_g] = lo < LEAD_LIMIT;
       assign sync_behind_new[slot_g] = lo < BEHIND_LIMIT;
+      // An equality compare of the low halves, which is quicker than the difference
+      assign sync_nz_new[slot_g] = q_idx[slot_g*IDX_W+:HALF_W] != rule_load[HALF_W-1:0];
     end
   endgenerate
 
@@ -232,15 +244,18 @@ module tmo_swq (
       sync_hi     <= {(DEPTH * HI_W) {1'b0}};
       sync_lead   <= {DEPTH{1'b0}};
       sync_behind <= {DEPTH{1'b0}};
+      sync_nz     <= {DEPTH{1'b0}};
     end else if (sync_c1) begin
       sync_hi     <= sync_hi_new;
       sync_lead   <= sync_lead_new;
       sync_behind <= sync_behind_new;
+      sync_nz     <= sync_nz_new;
     end
   end
 
   reg     [ DEPTH-1:0] sync_near;  // d(idx, L) < 64
   reg     [ DEPTH-1:0] sync_close;  // d(idx, L) < 66
+  reg     [ DEPTH-1:0] sync_far;  // d(idx, L) > 2^(IDX_W - 2)
   reg     [SLOT_W-1:0] sync_src;
   integer              near_slot;
 
@@ -249,15 +264,18 @@ module tmo_swq (
       sync_src = slot_from[near_slot*SLOT_W+:SLOT_W];
       sync_near[near_slot] = below(sync_hi[sync_src*HI_W+:HI_W], sync_lead[sync_src]);
       sync_close[near_slot] = below(sync_hi[sync_src*HI_W+:HI_W], sync_behind[sync_src]);
+      sync_far[near_slot] = beyond(sync_hi[sync_src*HI_W+:HI_W], sync_nz[sync_src]);
     end
   end
 
   // SYNC RULE
   // Only an empty queue takes a revert push, so a revert entry is always at
-  // the head and moves in place.
+  // the head and moves in place. A host entry stays only if it could be
+  // pushed against L, so nothing in the queue is ever farther than the FAR
+  // limit from the count.
   wire revert_held = is_revert[0];
   wire [DEPTH-1:0] rule_drop = is_engine |
-      (is_host & (sync_near | ({DEPTH{revert_held}} & sync_close)));
+      (is_host & (sync_near | sync_far | ({DEPTH{revert_held}} & sync_close)));
   wire [DEPTH-1:0] rule_keep = is_host & ~rule_drop;
   wire rule_move = sync_rule & revert_held;
 
@@ -284,8 +302,10 @@ module tmo_swq (
 
   // CHECK CONTROL
   // A moving sync inside a check restarts a host or revert push and cancels
-  // an engine push, which the engine withdraws. A flush cancels an engine
-  // push, but a revert push runs on.
+  // an engine push, which the engine withdraws. A host push restarts once
+  // and a second moving sync ends it with SYNC, so a run of syncs cannot hold
+  // the host's write forever. A flush cancels an engine push, but a revert
+  // push runs on.
   wire chk_running = chk_valid_c1 | chk_valid_c2;
   wire chk_engine = chk_src == TMO_SRC_ENGINE;
   wire chk_revert = chk_src == TMO_SRC_REVERT;
@@ -294,7 +314,8 @@ module tmo_swq (
   wire chk_start = start_host | start_eng;
   wire chk_withdrawn = chk_running & chk_engine & swq_moved_s1;
   wire chk_cancel = chk_withdrawn | (chk_running & chk_engine & eng_flush);
-  wire chk_restart = chk_running & ~chk_engine & swq_moved_s1;
+  wire chk_abort = chk_running & chk_host & chk_again & swq_moved_s1;
+  wire chk_restart = chk_running & ~chk_engine & swq_moved_s1 & ~chk_abort;
   wire start_bank = start_host ? csr_push_bank : eng_push_bank;
   wire start_revert = start_eng & eng_push_revert;
   wire revert_capture = start_revert | (chk_restart & chk_revert);
@@ -323,6 +344,8 @@ module tmo_swq (
       chk_count     <= {IDX_W{1'b0}};
       chk_tail      <= {IDX_W{1'b0}};
       chk_had       <= 1'b0;
+      chk_any       <= 1'b0;
+      chk_again     <= 1'b0;
       chk_rule_tail <= {IDX_W{1'b0}};
       chk_rule_had  <= 1'b0;
     end else begin
@@ -337,10 +360,18 @@ module tmo_swq (
       end else if (chk_start) begin
         chk_idx <= start_host ? csr_push_idx : eng_push_idx;
       end
+      if (chk_start) begin
+        chk_again <= 1'b0;
+      end else if (chk_restart & chk_host) begin
+        chk_again <= 1'b1;
+      end
+      // While a sync check runs the entries were checked against the old
+      // count, so only the tail that its rule leaves is compared.
       if (chk_start | chk_restart) begin
         chk_count     <= swq_count;
         chk_tail      <= tail_idx;
-        chk_had       <= q_valid[0];
+        chk_had       <= q_valid[0] & ~sync_busy;
+        chk_any       <= q_valid[0];
         chk_rule_tail <= rule_tail_idx;
         chk_rule_had  <= |rule_tail_sel;
       end
@@ -349,57 +380,42 @@ module tmo_swq (
 
   // CHECK CLOCK 1, HALF-WIDTH DIFFERENCES
   wire [HALF_W-1:0] lead_lo;
-  wire              lead_borrow;
-  wire              lead_neg;
-  wire              lead_neg_dec;
-  wire              lead_zero;
-  wire              lead_zero_dec;
+  wire [  HI_W-1:0] lead_hi;
 
-  tmo_swq_dist u_lead_dist (
-      .dist_a       (chk_idx),
-      .dist_b       (chk_count),
-      .dist_lo      (lead_lo),
-      .dist_borrow  (lead_borrow),
-      .dist_neg     (lead_neg),
-      .dist_neg_dec (lead_neg_dec),
-      .dist_zero    (lead_zero),
-      .dist_zero_dec(lead_zero_dec)
+  tmo_swq_dist #(
+      .IDX_W (IDX_W),
+      .FLAG_W(HI_W)
+  ) u_lead_dist (
+      .dist_a (chk_idx),
+      .dist_b (chk_count),
+      .dist_lo(lead_lo),
+      .dist_hi(lead_hi)
   );
 
   wire [HALF_W-1:0] tail_lo;
-  wire              tail_borrow;
-  wire              tail_neg;
-  wire              tail_neg_dec;
-  wire              tail_zero;
-  wire              tail_zero_dec;
+  wire [  HI_W-1:0] tail_hi;
 
-  tmo_swq_dist u_tail_dist (
-      .dist_a       (chk_idx),
-      .dist_b       (chk_tail),
-      .dist_lo      (tail_lo),
-      .dist_borrow  (tail_borrow),
-      .dist_neg     (tail_neg),
-      .dist_neg_dec (tail_neg_dec),
-      .dist_zero    (tail_zero),
-      .dist_zero_dec(tail_zero_dec)
+  tmo_swq_dist #(
+      .IDX_W (IDX_W),
+      .FLAG_W(HI_W)
+  ) u_tail_dist (
+      .dist_a (chk_idx),
+      .dist_b (chk_tail),
+      .dist_lo(tail_lo),
+      .dist_hi(tail_hi)
   );
 
   wire [HALF_W-1:0] rule_lo;
-  wire              rule_borrow;
-  wire              rule_neg;
-  wire              rule_neg_dec;
-  wire              rule_zero;
-  wire              rule_zero_dec;
+  wire [  HI_W-1:0] rule_hi;
 
-  tmo_swq_dist u_rule_dist (
-      .dist_a       (chk_idx),
-      .dist_b       (chk_rule_tail),
-      .dist_lo      (rule_lo),
-      .dist_borrow  (rule_borrow),
-      .dist_neg     (rule_neg),
-      .dist_neg_dec (rule_neg_dec),
-      .dist_zero    (rule_zero),
-      .dist_zero_dec(rule_zero_dec)
+  tmo_swq_dist #(
+      .IDX_W (IDX_W),
+      .FLAG_W(HI_W)
+  ) u_rule_dist (
+      .dist_a (chk_idx),
+      .dist_b (chk_rule_tail),
+      .dist_lo(rule_lo),
+      .dist_hi(rule_hi)
   );
 
   wire [  HALF_W:0] prev_lo = {1'b0, chk_idx[HALF_W-1:0]} - {{HALF_W{1'b0}}, 1'b1};
@@ -412,19 +428,21 @@ module tmo_swq (
       chk_prev     <= {IDX_W{1'b0}};
       chk_lead_hi  <= {HI_W{1'b0}};
       chk_lead_lo  <= 1'b0;
+      chk_lead_nz  <= 1'b0;
       chk_tail_hi  <= {HI_W{1'b0}};
       chk_tail_lo  <= 1'b0;
       chk_rule_hi  <= {HI_W{1'b0}};
       chk_rule_lo  <= 1'b0;
     end else begin
-      chk_valid_c2 <= chk_valid_c1 & ~chk_restart & ~chk_cancel;
+      chk_valid_c2 <= chk_valid_c1 & ~chk_restart & ~chk_cancel & ~chk_abort;
       if (chk_valid_c1) begin
         chk_prev    <= {prev_hi, prev_lo[HALF_W-1:0]};
-        chk_lead_hi <= {lead_zero_dec, lead_zero, lead_neg_dec, lead_neg, lead_borrow};
+        chk_lead_hi <= lead_hi;
         chk_lead_lo <= lead_lo < LEAD_LIMIT;
-        chk_tail_hi <= {tail_zero_dec, tail_zero, tail_neg_dec, tail_neg, tail_borrow};
+        chk_lead_nz <= chk_idx[HALF_W-1:0] != chk_count[HALF_W-1:0];
+        chk_tail_hi <= tail_hi;
         chk_tail_lo <= tail_lo < ORDER_LIMIT;
-        chk_rule_hi <= {rule_zero_dec, rule_zero, rule_neg_dec, rule_neg, rule_borrow};
+        chk_rule_hi <= rule_hi;
         chk_rule_lo <= rule_lo < ORDER_LIMIT;
       end
     end
@@ -442,24 +460,17 @@ module tmo_swq (
   generate
     for (slot_g = 0; slot_g < DEPTH; slot_g = slot_g + 1) begin : g_order_dist
       wire [HALF_W-1:0] lo;
-      wire              borrow;
-      wire              neg;
-      wire              neg_dec;
-      wire              zero;
-      wire              zero_dec;
 
-      tmo_swq_dist u_dist (
-          .dist_a       (chk_idx),
-          .dist_b       (q_idx[slot_g*IDX_W+:IDX_W]),
-          .dist_lo      (lo),
-          .dist_borrow  (borrow),
-          .dist_neg     (neg),
-          .dist_neg_dec (neg_dec),
-          .dist_zero    (zero),
-          .dist_zero_dec(zero_dec)
+      tmo_swq_dist #(
+          .IDX_W (IDX_W),
+          .FLAG_W(HI_W)
+      ) u_dist (
+          .dist_a (chk_idx),
+          .dist_b (q_idx[slot_g*IDX_W+:IDX_W]),
+          .dist_lo(lo),
+          .dist_hi(order_hi_new[slot_g*HI_W+:HI_W])
       );
 
-      assign order_hi_new[slot_g*HI_W+:HI_W] = {zero_dec, zero, neg_dec, neg, borrow};
       assign order_lo_new[slot_g] = lo < ORDER_LIMIT;
     end
   endgenerate
@@ -495,19 +506,24 @@ module tmo_swq (
 
   wire queue_full = &q_valid;
   wire lead_short = below(chk_lead_hi, chk_lead_lo);
+  wire lead_far = beyond(chk_lead_hi, chk_lead_nz);
   wire tail_close = chk_had & below(chk_tail_hi, chk_tail_lo);
   wire rule_close = (chk_rule_had & below(chk_rule_hi, chk_rule_lo)) | |(order_pick & order_close);
-  wire revert_behind = chk_had & chk_revert;
+  wire revert_behind = chk_any & chk_revert;
   wire push_close = tail_close | rule_close | revert_behind;
-  wire verdict = chk_valid_c2 & ~chk_restart & ~chk_cancel;
+  wire verdict = (chk_valid_c2 & ~chk_restart & ~chk_cancel) | chk_abort;
 
   reg [REJ_W-1:0] reject;
 
   always @* begin
-    if (queue_full) begin
+    if (chk_abort) begin
+      reject = TMO_REJ_SYNC;
+    end else if (queue_full) begin
       reject = TMO_REJ_FULL;
     end else if (lead_short) begin
       reject = TMO_REJ_LEAD;
+    end else if (lead_far) begin
+      reject = TMO_REJ_FAR;
     end else if (push_close) begin
       reject = TMO_REJ_ORDER;
     end else begin

@@ -1,53 +1,56 @@
 // Assertions on the ingress unit: push handshakes, swap queue order and the bank lock.
-module tmo_in_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_axis_tx_tready,
+module tmo_in_chk #(
+    parameter int IDX_W = 64
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               s_axis_tx_tready,
     // host push
-    input logic         csr_push_req,
-    input logic         csr_push_bank,
-    input logic [ 63:0] csr_push_idx,
-    input logic         in_push_done,
-    input logic         in_push_ok,
-    input logic [  1:0] in_push_rej,
+    input logic               csr_push_req,
+    input logic               csr_push_bank,
+    input logic [  IDX_W-1:0] csr_push_idx,
+    input logic               in_push_done,
+    input logic               in_push_ok,
+    input logic [        2:0] in_push_rej,
     // engine push
-    input logic         eng_push_req,
-    input logic         eng_push_bank,
-    input logic [ 63:0] eng_push_idx,
-    input logic         eng_push_revert,
-    input logic         eng_flush,
-    input logic         in_eng_push_done,
-    input logic         in_eng_push_ok,
+    input logic               eng_push_req,
+    input logic               eng_push_bank,
+    input logic [  IDX_W-1:0] eng_push_idx,
+    input logic               eng_push_revert,
+    input logic               eng_flush,
+    input logic               in_eng_push_done,
+    input logic               in_eng_push_ok,
     // unit state
-    input logic         in_sync_s1,
-    input logic [ 63:0] in_count,
-    input logic         in_active_bank,
-    input logic [  1:0] in_bank_lock,
-    input logic         in_draining,
-    input logic [  2:0] in_swq_count,
-    input logic [  2:0] in_swq_eng_count,
-    input logic         in_push_busy,
-    input logic         in_sync_busy,
-    input logic         in_ev_fire,
+    input logic               in_sync_s1,
+    input logic [  IDX_W-1:0] in_count,
+    input logic               in_active_bank,
+    input logic [        1:0] in_bank_lock,
+    input logic               in_draining,
+    input logic [        2:0] in_swq_count,
+    input logic [        2:0] in_swq_eng_count,
+    input logic               in_push_busy,
+    input logic               in_sync_busy,
+    input logic               in_ev_fire,
     // queue internals
-    input logic [  3:0] q_valid,
-    input logic [  3:0] q_bank,
-    input logic [255:0] q_idx,
-    input logic [255:0] q_prev,
-    input logic         chk_start,
-    input logic         chk_start_bank,
-    input logic         chk_running,
-    input logic         chk_cancel,
-    input logic         chk_bank,
-    input logic [  1:0] chk_src,
-    input logic [ 63:0] chk_idx,
-    input logic [ 63:0] chk_count,
-    input logic [  7:0] q_src
+    input logic [        3:0] q_valid,
+    input logic [        3:0] q_bank,
+    input logic [4*IDX_W-1:0] q_idx,
+    input logic [4*IDX_W-1:0] q_prev,
+    input logic               chk_start,
+    input logic               chk_start_bank,
+    input logic               chk_running,
+    input logic               chk_cancel,
+    input logic               chk_bank,
+    input logic [        1:0] chk_src,
+    input logic [  IDX_W-1:0] chk_idx,
+    input logic [  IDX_W-1:0] chk_count,
+    input logic [        7:0] q_src
 );
 
   `include "tmo_defs.vh"
 
   localparam int DEPTH = TMO_SWQ_DEPTH;
+  localparam logic [IDX_W-1:0] MAX_LEAD = IDX_W'(1) << (IDX_W - TMO_FAR_SHIFT);
 
   // An engine push cancelled by the sync at the last edge
   wire chk_withdrawn = chk_running && chk_src == TMO_SRC_ENGINE && in_sync_s1;
@@ -73,7 +76,7 @@ module tmo_in_chk (
   else $error("s_axis_tx_tready fell outside reset");
 
   // HOST PUSH HANDSHAKE
-  wire [64:0] host_fields = {csr_push_bank, csr_push_idx};
+  wire [IDX_W:0] host_fields = {csr_push_bank, csr_push_idx};
 
   a_host_hold :
   assert property (csr_push_req && !in_push_done |=> csr_push_req && $stable(host_fields))
@@ -97,7 +100,7 @@ module tmo_in_chk (
 
   // ENGINE PUSH HANDSHAKE
   // The engine may drop its request in the clock of a flush or of a cancel.
-  wire [65:0] eng_fields = {eng_push_bank, eng_push_idx, eng_push_revert};
+  wire [IDX_W+1:0] eng_fields = {eng_push_bank, eng_push_idx, eng_push_revert};
 
   a_eng_hold :
   assert property (eng_push_req && !in_eng_push_done && !eng_flush && !chk_cancel |=>
@@ -124,6 +127,16 @@ module tmo_in_chk (
   assert property (!in_eng_push_done |-> !in_eng_push_ok)
   else $error("engine ok outside the done pulse");
 
+  // A host push restarts once, so its verdict follows within five edges of
+  // the accept edge, and a SYNC verdict needs a sync that moves the count.
+  a_host_answer :
+  assert property (chk_start && csr_push_req |-> ##[2:4] in_push_done)
+  else $error("host push without a verdict within five edges");
+
+  a_sync_reason :
+  assert property (in_push_done && in_push_rej == TMO_REJ_SYNC |-> in_sync_s1)
+  else $error("SYNC verdict without a sync that moves the count");
+
   a_one_verdict :
   assert property (!(in_push_done && in_eng_push_done))
   else $error("two verdicts in one clock");
@@ -135,7 +148,7 @@ module tmo_in_chk (
   // REVERT PUSH INDEX
   a_revert_idx :
   assert property (chk_running && chk_src == TMO_SRC_REVERT |->
-      chk_idx == chk_count + 64'(TMO_MIN_LEAD + TMO_MIN_GAP))
+      chk_idx == chk_count + IDX_W'(TMO_MIN_LEAD + TMO_MIN_GAP))
   else $error("revert push in check at %0h, not C + 66 for C = %0h", chk_idx, chk_count);
 
   // QUEUE COUNT
@@ -143,22 +156,44 @@ module tmo_in_chk (
   assert property (in_swq_count <= 3'(DEPTH) && in_swq_eng_count <= in_swq_count)
   else $error("queue count out of range: %0d entries, %0d engine", in_swq_count, in_swq_eng_count);
 
-  // QUEUE ORDER AND HEAD
+  // QUEUE ORDER, RANGE AND HEAD
+  // Every entry lies two to MAX_LEAD samples after every entry ahead of it,
+  // as unsigned differences, so the signed distances the queue compares are
+  // exact. Outside a sync check every entry lies at most MAX_LEAD ahead of
+  // the count.
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
     if (slot > 0) begin : g_pair
       a_packed :
       assert property (q_valid[slot] |-> q_valid[slot-1])
       else $error("queue slot %0d valid behind an empty slot", slot);
-
-      a_order :
-      assert property (q_valid[slot] |-> $signed(
-          q_idx[slot*64+:64] - q_idx[(slot-1)*64+:64]
-      ) >= 64'sd2)
-      else $error("queue slot %0d is less than two samples after slot %0d", slot, slot - 1);
     end
 
+    for (genvar ahead = 0; ahead < slot; ahead++) begin : g_ahead
+      a_order :
+      assert property (q_valid[slot] |->
+          q_idx[slot*IDX_W+:IDX_W] - q_idx[ahead*IDX_W+:IDX_W] inside {[IDX_W'(TMO_MIN_GAP):MAX_LEAD]})
+      else
+        $error(
+            "queue slot %0d is not 2 to MAX_LEAD samples after slot %0d: %0h, %0h",
+            slot,
+            ahead,
+            q_idx[slot*IDX_W+:IDX_W],
+            q_idx[ahead*IDX_W+:IDX_W]
+        );
+    end
+
+    a_lead_range :
+    assert property (!in_sync_busy && q_valid[slot] |-> q_idx[slot*IDX_W+:IDX_W] - in_count <= MAX_LEAD)
+    else
+      $error(
+          "queue slot %0d at %0h is more than MAX_LEAD ahead of the count %0h",
+          slot,
+          q_idx[slot*IDX_W+:IDX_W],
+          in_count
+      );
+
     a_prev :
-    assert property (q_valid[slot] |-> q_prev[slot*64+:64] == q_idx[slot*64+:64] - 64'd1)
+    assert property (q_valid[slot] |-> q_prev[slot*IDX_W+:IDX_W] == q_idx[slot*IDX_W+:IDX_W] - IDX_W'(1))
     else $error("queue slot %0d lane-1 value is not its index minus one", slot);
 
     if (slot > 0) begin : g_revert
@@ -173,8 +208,8 @@ module tmo_in_chk (
   end
 
   a_head_ahead :
-  assert property (!in_sync_busy && q_valid[0] |-> $signed(q_idx[63:0] - in_count) >= 64'sd0)
-  else $error("queue head %0h is behind the count %0h", q_idx[63:0], in_count);
+  assert property (!in_sync_busy && q_valid[0] |-> $signed(q_idx[IDX_W-1:0] - in_count) >= 0)
+  else $error("queue head %0h is behind the count %0h", q_idx[IDX_W-1:0], in_count);
 
   // FIRING
   a_fire_moved :
@@ -234,7 +269,9 @@ module tmo_in_chk (
 
 endmodule
 
-bind tmo_in tmo_in_chk u_in_chk (
+bind tmo_in tmo_in_chk #(
+    .IDX_W(IDX_W)
+) u_in_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_axis_tx_tready(s_axis_tx_tready),

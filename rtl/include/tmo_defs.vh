@@ -89,16 +89,32 @@ localparam integer TMO_SWQ_DEPTH    = 4;
 localparam integer TMO_SWQ_CNT_W    = 3;
 localparam integer TMO_MIN_LEAD     = 64;   // samples
 localparam integer TMO_MIN_GAP      = 2;    // samples after the tail entry
+localparam integer TMO_FAR_SHIFT    = 2;    // farthest lead is 2^(count width - 2)
+localparam [63:0]  TMO_MAX_LEAD     = 64'h4000_0000_0000_0000;  // 2^62 samples
 localparam integer TMO_DRAIN_CLK    = 20;   // clocks a bank stays locked after it stops being active
 localparam integer TMO_SRC_W        = 2;
 localparam [1:0]   TMO_SRC_HOST     = 2'd0;
 localparam [1:0]   TMO_SRC_ENGINE   = 2'd1;
 localparam [1:0]   TMO_SRC_REVERT   = 2'd2;
-localparam integer TMO_REJ_W        = 2;
-localparam [1:0]   TMO_REJ_NONE     = 2'd0;
-localparam [1:0]   TMO_REJ_FULL     = 2'd1;
-localparam [1:0]   TMO_REJ_LEAD     = 2'd2;
-localparam [1:0]   TMO_REJ_ORDER    = 2'd3;
+localparam integer TMO_REJ_W        = 3;    // SWAP_STATUS reason codes, BUSY is tmo_csr's
+localparam [2:0]   TMO_REJ_NONE     = 3'd0;
+localparam [2:0]   TMO_REJ_FULL     = 3'd1;
+localparam [2:0]   TMO_REJ_LEAD     = 3'd2;
+localparam [2:0]   TMO_REJ_ORDER    = 3'd3;
+localparam [2:0]   TMO_REJ_FAR      = 3'd5;
+localparam [2:0]   TMO_REJ_SYNC     = 3'd6;
+
+// DISTANCE FLAGS OF THE HIGH HALF (tmo_swq_dist)
+localparam integer TMO_DIST_BORROW   = 0;  // the low half borrows
+localparam integer TMO_DIST_NEG      = 1;  // sign, without and with the borrow
+localparam integer TMO_DIST_NEG_DEC  = 2;
+localparam integer TMO_DIST_ZERO     = 3;  // high half zero
+localparam integer TMO_DIST_ZERO_DEC = 4;
+localparam integer TMO_DIST_TOP      = 5;  // bit of the farthest lead
+localparam integer TMO_DIST_TOP_DEC  = 6;
+localparam integer TMO_DIST_REST     = 7;  // any high-half bit below it
+localparam integer TMO_DIST_REST_DEC = 8;
+localparam integer TMO_DIST_W        = 9;
 
 // EVENT COUNTS PER CLOCK (one bit per lane)
 localparam integer TMO_CNT_W        = 32;

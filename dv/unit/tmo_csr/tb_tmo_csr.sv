@@ -76,7 +76,7 @@ module tb_tmo_csr #(
   // SIDE INPUTS
   logic in_push_done = 1'b0;
   logic in_push_ok = 1'b0;
-  logic [1:0] in_push_rej = '0;
+  logic [2:0] in_push_rej = '0;
   logic [63:0] in_count = '0;
   logic in_active_bank = 1'b0;
   logic [1:0] in_bank_lock = '0;
@@ -218,7 +218,7 @@ module tb_tmo_csr #(
   // Verdicts of the swap queue model, set by the tests.
   bit push_random = 1'b0;
   logic next_ok = 1'b1;
-  logic [1:0] next_rej = TMO_REJ_NONE;
+  logic [2:0] next_rej = TMO_REJ_NONE;
   int push_delay = 3;
   bit push_active = 1'b0;
   int push_timer = 0;
@@ -240,7 +240,8 @@ module tb_tmo_csr #(
           in_push_done <= 1'b1;
           if (push_random) begin
             in_push_ok  <= ($urandom_range(0, 2) != 0);
-            in_push_rej <= 2'($urandom_range(1, 3));
+            in_push_rej <= $urandom_range(0, 1) ? 3'($urandom_range(1, 3)) :
+                3'($urandom_range(5, 6));
           end else begin
             in_push_ok  <= next_ok;
             in_push_rej <= next_rej;
@@ -739,7 +740,7 @@ module tb_tmo_csr #(
         wr_known = 1'b1;
         wr_exp_resp = in_push_ok ? OKAY : SLVERR;
         if (!in_push_ok) begin
-          sh_reason = {1'b0, in_push_rej};
+          sh_reason = in_push_rej;
           events[TMO_ST_SWAP_REJECTED] = 1'b1;
         end
       end
@@ -1358,7 +1359,7 @@ module tb_tmo_csr #(
     end
   endtask
 
-  task automatic push_once(input logic bank, input logic ok, input logic [1:0] rej,
+  task automatic push_once(input logic bank, input logic ok, input logic [2:0] rej,
                            input logic [1:0] exp_resp, input string what);
     int count_before = push_count;
     next_ok  = ok;
@@ -1385,6 +1386,11 @@ module tb_tmo_csr #(
     expect_read(TMO_REG_SWAP_STATUS, 32'(2) << TMO_SWS_REJ_LSB, "reason LEAD");
     push_once(1'b0, 1'b0, TMO_REJ_ORDER, SLVERR, "push ORDER");
     expect_read(TMO_REG_SWAP_STATUS, 32'(3) << TMO_SWS_REJ_LSB, "reason ORDER");
+    push_once(1'b0, 1'b0, TMO_REJ_FAR, SLVERR, "push FAR");
+    expect_read(TMO_REG_SWAP_STATUS, 32'(5) << TMO_SWS_REJ_LSB, "reason FAR");
+    push_once(1'b0, 1'b0, TMO_REJ_SYNC, SLVERR, "push SYNC");
+    expect_read(TMO_REG_SWAP_STATUS, 32'(6) << TMO_SWS_REJ_LSB, "reason SYNC");
+    push_once(1'b0, 1'b0, TMO_REJ_ORDER, SLVERR, "push ORDER again");
     push_once(1'b0, 1'b1, TMO_REJ_NONE, OKAY, "push accepted after rejections");
     expect_read(TMO_REG_SWAP_STATUS, 32'(3) << TMO_SWS_REJ_LSB, "reason kept after OKAY");
     expect_write(TMO_REG_STATUS, 32'h2, 4'hF, OKAY, "W1C SWAP_REJECTED");
