@@ -26,7 +26,7 @@ module tb_tmo_in;
   wire          s_axis_tx_tready;
   wire          in_push_done;
   wire          in_push_ok;
-  wire   [ 1:0] in_push_rej;
+  wire   [ 2:0] in_push_rej;
   wire          in_eng_push_done;
   wire          in_eng_push_ok;
   wire          in_valid_s1;
@@ -117,7 +117,7 @@ module tb_tmo_in;
 
   // Outputs seen at the last falling edge, for the agents
   logic  seen_push_done;
-  logic  [1:0] seen_push_rej;
+  logic  [2:0] seen_push_rej;
   logic  seen_eng_done;
   logic  seen_eng_ok;
   logic  seen_eng_cancel;
@@ -263,7 +263,7 @@ module tb_tmo_in;
   int               eng_cancels;  // engine pushes cancelled in check
   int               sync_hold;  // clocks that sync stays high
   int               p_sync_hold;  // percent of random syncs held high
-  logic       [1:0] host_log                                                         [$];
+  logic       [2:0] host_log                                                         [$];
   logic             eng_log                                                          [$];
 
   function automatic void idle_inputs();
@@ -307,7 +307,17 @@ module tb_tmo_in;
     if (pick < 70 && m.q.size() != 0) return m.q[m.q.size()-1].idx + 64'($urandom_range(4));
     if (pick < 78) return m.count - 64'($urandom_range(2000));
     if (pick < 90) return m.count + 64'(64 + $urandom_range(3000));
-    if (pick < 92) return m.count + 64'h8000_0000_0000_0000 - 64'($urandom_range(2));
+    if (pick < 91) return m.count + 64'h8000_0000_0000_0000 - 64'($urandom_range(2));
+    if (pick < 92) begin
+      // Around the farthest lead, and short of it by what a backward jump can add
+      return $urandom_range(
+          1
+      ) ? m.count + TMO_MAX_LEAD + 64'($urandom_range(
+          4
+      )) - 64'd2 : m.count + TMO_MAX_LEAD - 64'($urandom_range(
+          200000
+      ));
+    end
     if (pick < 95) begin
       // Far ahead or far behind, so the halves and sections of the distance differ
       logic [63:0] far = (64'd1 << $urandom_range(62, 20)) + 64'($urandom_range(80));
@@ -454,7 +464,7 @@ module tb_tmo_in;
   // PUSH HELPERS
   // The request goes up in the current clock and the helper returns in the
   // clock after the verdict, with the request down again.
-  task automatic host_push(logic bank, logic [63:0] idx, output logic [1:0] rej);
+  task automatic host_push(logic bank, logic [63:0] idx, output logic [2:0] rej);
     int waited = 0;
     int logged;
     // The host leaves its request low for a clock between pushes.
@@ -468,7 +478,7 @@ module tb_tmo_in;
       waited++;
     end
     expect_true(host_log.size() > logged, "host push got a verdict");
-    rej = (host_log.size() > logged) ? host_log[$] : 2'bxx;
+    rej = (host_log.size() > logged) ? host_log[$] : 3'bxxx;
   endtask
 
   task automatic host_idle();
@@ -492,8 +502,8 @@ module tb_tmo_in;
     ok = (eng_log.size() > logged) ? eng_log[$] : 1'bx;
   endtask
 
-  task automatic host_push_expect(logic bank, logic [63:0] idx, logic [1:0] want, string what);
-    logic [1:0] rej;
+  task automatic host_push_expect(logic bank, logic [63:0] idx, logic [2:0] want, string what);
+    logic [2:0] rej;
     host_push(bank, idx, rej);
     expect_true(rej === want, $sformatf("%s: reason %0d, expected %0d", what, rej, want));
   endtask
@@ -914,8 +924,8 @@ module tb_tmo_in;
     end_test();
   endtask
 
-  // Entries half the index range apart: a backward sync drops the tail, and a
-  // push checked against that tail must still land behind the kept entry.
+  // Entries near the farthest lead: a backward sync leaves the last one past
+  // it and drops it, and a push must still land behind the kept entry.
   task automatic test_order_after_rule();
     logic [63:0] c;
     start_test("order_after_sync_rule");
@@ -923,25 +933,26 @@ module tb_tmo_in;
     ticks(4);
     c = m.count;
     eng_push_expect(1'b0, c + 64'd100, 1'b0, 1'b1, "engine entry");
-    host_push_expect(1'b1, c + 64'h4000_0000_0000_0000, TMO_REJ_NONE, "far host");
+    host_push_expect(1'b1, c + TMO_MAX_LEAD - 64'd2000, TMO_REJ_NONE, "far host");
     host_idle();
-    host_push_expect(1'b0, c + 64'h7FFF_FFFF_FFFF_FF00, TMO_REJ_NONE, "farthest host");
+    host_push_expect(1'b0, c + TMO_MAX_LEAD, TMO_REJ_NONE, "farthest host");
     st.sync_load = m.count + 64'd6 - 64'd1000;
     ticks(3);
     st.sync = 1'b1;
     ticks(2);
     host_push_expect(1'b1, m.count + 64'd200, TMO_REJ_ORDER, "push below the kept host");
-    expect_true(in_swq_count == 1, "only the far host is left");
+    expect_true(in_swq_count == 1 && m.q.size() == 1 && m.q[0].idx == c + TMO_MAX_LEAD - 64'd2000,
+                "only the far host is left");
     end_test();
   endtask
 
   // The sync pulse goes up `offset` clocks after the request, so the count
   // moves at edge e+1+offset of a check accepted at edge e. An engine push is
   // cancelled there and withdrawn.
-  task automatic restart_case(int offset, logic [1:0] want, bit want_late, bit engine);
+  task automatic restart_case(int offset, logic [2:0] want, bit want_late, bit engine);
     logic [63:0] c;
     logic [63:0] idx;
-    logic [1:0] rej;
+    logic [2:0] rej;
     int lates;
     int waited;
     int logged;
@@ -976,7 +987,7 @@ module tb_tmo_in;
       expect_true(eng_log.size() == logged + 1 && eng_log[$] === (want == TMO_REJ_NONE), $sformatf(
                   "engine verdict, offset %0d", offset));
     end else begin
-      rej = host_log.size() != 0 ? host_log[$] : 2'bxx;
+      rej = host_log.size() != 0 ? host_log[$] : 3'bxxx;
       expect_true(rej === want, $sformatf("host restart offset %0d: reason %0d", offset, rej));
     end
     lates = 0;
@@ -1034,11 +1045,12 @@ module tb_tmo_in;
     end_test();
   endtask
 
-  // ORDER against the tail that a sync rule leaves. The start tail is far
-  // enough and the kept entry is not. The push is accepted `lag` edges after
-  // the sync at t, so the rule acts at the verdict edge (lag 0), inside the
-  // check (lags 1 and 2) or before it (lag 3). Lag 4 repeats lag 0 with the
-  // engine entry flushed in the check, so the slots move before the verdict.
+  // ORDER against the tail that a sync rule leaves. The start tail is not
+  // compared and the kept entry is too close. The push is accepted `lag`
+  // edges after the sync at t, so the rule acts at the verdict edge (lag 0),
+  // inside the check (lags 1 and 2) or before it (lag 3). Lag 4 repeats lag 0
+  // with the engine entry flushed in the check, so the slots move before the
+  // verdict.
   task automatic test_rule_tail_order();
     logic [63:0] c;
     int waited;
@@ -1051,9 +1063,9 @@ module tb_tmo_in;
       c = m.count;
       eng_push_expect(1'b0, c + 64'd100, 1'b0, 1'b1, "engine entry");
       host_idle();
-      host_push_expect(1'b1, c + 64'h4000_0000_0000_0000, TMO_REJ_NONE, "far host");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD - 64'd2000, TMO_REJ_NONE, "far host");
       host_idle();
-      host_push_expect(1'b0, c + 64'h7FFF_FFFF_FFFF_FF00, TMO_REJ_NONE, "farthest host");
+      host_push_expect(1'b0, c + TMO_MAX_LEAD, TMO_REJ_NONE, "farthest host");
       host_idle();
       sync_to(m.count + 64'd6 - 64'd1000);
       wait_clocks = (lag == 4) ? 0 : lag;
@@ -1074,7 +1086,7 @@ module tb_tmo_in;
       ticks(4);
       expect_true(host_log.size() > logged && host_log[$] == TMO_REJ_ORDER, $sformatf(
                   "ORDER against the rule tail, lag %0d", lag));
-      expect_true(m.q.size() == 1 && m.q[0].idx == c + 64'h4000_0000_0000_0000, $sformatf(
+      expect_true(m.q.size() == 1 && m.q[0].idx == c + TMO_MAX_LEAD - 64'd2000, $sformatf(
                   "only the far host is left, lag %0d", lag));
       st.flush_host = 1'b1;
       tick();
@@ -1197,7 +1209,7 @@ module tb_tmo_in;
         64'h0000_8000_0000_0040,
         64'h0001_0000_0000_000A,
         64'h0100_0000_0000_0000,
-        64'h4000_0000_0000_0040
+        64'h3FFF_0000_0000_0040
     };
     start_test("lead_boundaries");
     beat_mode = BEAT_ALL;
@@ -1217,7 +1229,8 @@ module tb_tmo_in;
     host_push_expect(1'b1, c + 64'd63, TMO_REJ_LEAD, "still lead 63");
     host_push_expect(1'b1, c - 64'd1, TMO_REJ_LEAD, "behind by one");
     host_push_expect(1'b1, c + 64'h8000_0000_0000_0000, TMO_REJ_LEAD, "half the range");
-    host_push_expect(1'b1, c + 64'h7FFF_FFFF_FFFF_FFFF, TMO_REJ_NONE, "largest lead");
+    host_push_expect(1'b1, c + 64'h7FFF_FFFF_FFFF_FFFF, TMO_REJ_FAR, "largest positive lead");
+    host_push_expect(1'b1, c + TMO_MAX_LEAD, TMO_REJ_NONE, "largest lead");
     st.flush_host = 1'b1;
     tick();
     host_push_expect(1'b0, c + 64'd64, TMO_REJ_NONE, "still lead 64");
@@ -1368,6 +1381,297 @@ module tb_tmo_in;
     end_test();
   endtask
 
+  // FAR LIMIT
+  // Pushes at the farthest lead and past it, from counts where the low half
+  // of the distance borrows and where it does not. FAR comes after FULL and
+  // LEAD and ahead of ORDER.
+  task automatic test_far_limit();
+    logic [63:0] c;
+    logic [63:0] bases[3] = '{
+        64'h0000_0000_0000_1000,
+        64'h0000_0001_FFFF_FF80,
+        64'hBFFF_FFFF_FFFF_FFC0
+    };
+    start_test("far_limit");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+    foreach (bases[i]) begin
+      beat_mode = BEAT_ALL;
+      sync_to(bases[i]);
+      wait_sync_check();
+      beat_mode = BEAT_NONE;
+      ticks(2);
+      c = m.count;
+      host_push_expect(1'b1, c + TMO_MAX_LEAD, TMO_REJ_NONE, "at the limit");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD + 64'd1, TMO_REJ_FAR,
+                       "one past the limit, FAR ahead of ORDER");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD + 64'd2, TMO_REJ_FAR, "two past the limit");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD + 64'h1_0000_0000, TMO_REJ_FAR,
+                       "past the limit in the high half");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD + 64'hFFFF_FFFF, TMO_REJ_FAR,
+                       "past the limit in the low half");
+      host_push_expect(1'b1, c + 64'h7FFF_FFFF_FFFF_FFFF, TMO_REJ_FAR, "largest positive lead");
+      host_push_expect(1'b1, c + 64'h8000_0000_0000_0000, TMO_REJ_LEAD, "half the range");
+      host_push_expect(1'b1, c + TMO_MAX_LEAD - 64'd1, TMO_REJ_ORDER, "one short of the tail");
+      st.flush_host = 1'b1;
+      tick();
+      host_push_expect(1'b0, c + TMO_MAX_LEAD - 64'd1, TMO_REJ_NONE, "one short of the limit");
+      host_push_expect(1'b0, c + TMO_MAX_LEAD + 64'd1, TMO_REJ_FAR, "past the limit after a flush");
+      host_push_expect(1'b0, c + 64'd60, TMO_REJ_LEAD, "LEAD ahead of ORDER");
+      host_idle();
+      eng_push_expect(1'b0, c + TMO_MAX_LEAD + 64'd3, 1'b0, 1'b0, "engine push past the limit");
+      expect_true(m.q.size() == 1, "only the entry short of the limit is queued");
+      st.flush_host = 1'b1;
+      tick();
+    end
+    expect_true(m.n_rej[TMO_REJ_FAR] == 21, $sformatf("FAR verdicts %0d", m.n_rej[TMO_REJ_FAR]));
+    end_test();
+  endtask
+
+  // A flush during the check of a far push: the full queue empties before the
+  // verdict, so the push is refused FAR, not FULL.
+  task automatic test_far_flush();
+    logic [63:0] c;
+    int logged;
+    int waited;
+    start_test("far_push_flushed_queue");
+    beats(2);
+    c = m.count;
+    for (int i = 0; i < TMO_SWQ_DEPTH; i++) begin
+      host_push_expect(1'b1, c + 64'(100 * (i + 1)), TMO_REJ_NONE, "filling entry");
+    end
+    host_push_expect(1'b0, c + TMO_MAX_LEAD + 64'd1, TMO_REJ_FULL, "FULL ahead of FAR");
+    for (int at = 1; at <= 2; at++) begin
+      host_idle();
+      c = m.count;
+      for (int i = m.q.size(); i < TMO_SWQ_DEPTH; i++) begin
+        host_push_expect(1'b1, c + 64'(100 * (i + 1)), TMO_REJ_NONE, "refill");
+      end
+      host_idle();
+      logged       = host_log.size();
+      st.host_req  = 1'b1;
+      st.host_bank = 1'b0;
+      st.host_idx  = m.count + TMO_MAX_LEAD + 64'd7;
+      ticks(at);
+      st.flush_host = 1'b1;
+      waited = 0;
+      while (host_log.size() == logged && waited < 20) begin
+        tick();
+        waited++;
+      end
+      expect_true(host_log.size() > logged && host_log[$] == (at == 1 ? TMO_REJ_FAR : TMO_REJ_FULL),
+                  $sformatf("far push with a flush %0d clocks into its check", at));
+      expect_true(m.q.size() == 0, "flushed queue stays empty");
+    end
+    end_test();
+  endtask
+
+  // A backward sync leaves an entry more than the limit ahead of L: the rule
+  // drops it as late. An entry exactly at the limit from L stays.
+  task automatic test_far_after_sync();
+    logic [63:0] c;
+    logic [63:0] load;
+    logic [63:0] far_idx;
+    int lates;
+    start_test("far_after_sync");
+    for (int keep = 0; keep <= 1; keep++) begin
+      beats(2);
+      c = m.count;
+      host_push_expect(1'b1, c + 64'd1000, TMO_REJ_NONE, "near entry");
+      far_idx = c + TMO_MAX_LEAD - 64'd500;
+      host_push_expect(1'b0, far_idx, TMO_REJ_NONE, "far entry");
+      load = far_idx - TMO_MAX_LEAD - (keep ? 64'd0 : 64'd1);
+      st.sync_load = load;
+      ticks(3);
+      st.sync = 1'b1;
+      lates = 0;
+      beat_mode = BEAT_ALL;
+      for (int i = 0; i < 6; i++) begin
+        tick();
+        if (in_ev_late) lates++;
+      end
+      beat_mode = BEAT_NONE;
+      tick();
+      expect_true(lates == !keep, $sformatf("late pulses %0d, keep %0d", lates, keep));
+      expect_true(m.q.size() == 1 + keep && m.q[0].idx == c + 64'd1000, $sformatf(
+                  "near entry kept, far entry %s", keep ? "kept" : "dropped"));
+      st.flush_host = 1'b1;
+      tick();
+    end
+    end_test();
+  endtask
+
+  // Entries far apart around a revert, a backward sync that drops the last
+  // one beyond the limit, and a push checked in the sync check with a flush
+  // of the host entries one clock into its check. The push is accepted `lag`
+  // edges after the sync at t. When the flush removes the kept host entry
+  // before the rule acts (lag 0) nothing is left to compare and the push
+  // joins behind the moved revert; otherwise it is refused ORDER against the
+  // kept entry. The queue is in order at the end in every case.
+  task automatic test_far_order_flush();
+    logic [63:0] c;
+    logic [63:0] a_idx;
+    logic [2:0] want;
+    int logged;
+    int waited;
+    bit ok;
+    start_test("far_order_with_flush");
+    for (int flush = 0; flush <= 1; flush++) begin
+      for (int lag = 0; lag <= 3; lag++) begin
+        beats(2);
+        c = m.count;
+        eng_push(1'b1, c + 64'd5, 1'b1, ok);
+        expect_true(ok && m.q.size() == 1 && m.q[0].idx == c + 64'd66, "revert at C+66");
+        a_idx = c + TMO_MAX_LEAD - 64'd10;
+        host_push_expect(1'b0, a_idx, TMO_REJ_NONE, "A, ten short of the limit");
+        host_push_expect(1'b0, a_idx + 64'd121, TMO_REJ_FAR, "B, 121 after A, past the limit");
+
+        // Forward by 200: B fits, 121 after A.
+        beat_mode = BEAT_ALL;
+        sync_to(m.count + 64'd6 + 64'd200);
+        wait_sync_check();
+        beat_mode = BEAT_NONE;
+        tick();
+        host_push_expect(1'b0, a_idx + 64'd121, TMO_REJ_NONE, "B after the forward sync");
+        expect_true(m.q.size() == 3, "revert, A and B queued");
+
+        // Back to c: A stays at the limit less 10, B is past it.
+        host_idle();
+        st.sync_load = c;
+        ticks(3);
+        beat_mode = BEAT_ALL;
+        st.tvalid = 1'b1;
+        st.sync   = 1'b1;
+        tick();
+        for (int i = 0; i < lag; i++) tick();
+        logged       = host_log.size();
+        st.host_req  = 1'b1;
+        st.host_bank = 1'b1;
+        st.host_idx  = c + 64'd100;
+        if (flush) begin
+          tick();
+          st.flush_host = 1'b1;
+        end
+        waited = 0;
+        while (host_log.size() == logged && waited < 20) begin
+          tick();
+          waited++;
+        end
+        want = (flush && lag == 0) ? TMO_REJ_NONE : TMO_REJ_ORDER;
+        expect_true(host_log.size() > logged && host_log[$] == want, $sformatf(
+                    "push at L+100, lag %0d, flush %0d: reason %0d, expected %0d",
+                    lag,
+                    flush,
+                    host_log[$],
+                    want
+                    ));
+        ticks(4);
+        beat_mode = BEAT_NONE;
+        tick();
+        for (int i = 1; i < m.q.size(); i++) begin
+          expect_true(distance(m.q[i].idx, m.q[i-1].idx
+                      ) >= 2 && (m.q[i].idx - m.count) > (m.q[i-1].idx - m.count), $sformatf(
+                      "queue in order at slot %0d, lag %0d, flush %0d", i, lag, flush));
+        end
+        expect_true(m.q.size() != 0 && m.q[0].src == TMO_SRC_REVERT && m.q[0].idx == c + 64'd64,
+                    "revert moved to L+64 at the head");
+        st.flush_host = 1'b1;
+        tick();
+        beat_mode = BEAT_ALL;
+        while (m.q.size() != 0 && waited < WAIT_LIMIT) begin
+          tick();
+          waited++;
+        end
+        beat_mode = BEAT_NONE;
+        tick();
+      end
+    end
+    end_test();
+  endtask
+
+  // SYNC AFTER A RESTART
+  // A host push sees moving syncs `first` and `first + gap` edges after its
+  // accept edge e. The first restarts it, and a second inside the restarted
+  // check ends it with SYNC at the edge after it. The verdict is logged in
+  // the clock after its edge, so `want_at` counts clocks from the request.
+  task automatic sync_pair_case(int first, int gap, logic [2:0] want, int want_at);
+    logic [63:0] base;
+    int logged;
+    int waited;
+    base = m.count;
+    st.sync_load = base + 64'd1000;
+    ticks(3);
+    logged       = host_log.size();
+    st.host_req  = 1'b1;
+    st.host_bank = 1'b0;
+    st.host_idx  = base + 64'd100000;
+    waited       = 0;
+    while (host_log.size() == logged && waited < 20) begin
+      if (waited == first - 1 || (gap > 0 && waited == first - 1 + gap)) st.sync = 1'b1;
+      if (waited == first) st.sync_load = base + 64'd3000;
+      tick();
+      waited++;
+    end
+    expect_true(host_log.size() > logged && host_log[$] == want && waited == want_at, $sformatf(
+                "syncs at e+%0d and +%0d: reason %0d after %0d clocks, expected %0d after %0d",
+                first,
+                gap,
+                host_log[$],
+                waited,
+                want,
+                want_at
+                ));
+    ticks(6);
+    st.flush_host = 1'b1;
+    tick();
+    wait_sync_check();
+  endtask
+
+  task automatic test_sync_abort();
+    logic [63:0] c;
+    int moves;
+    int waited;
+    bit ok;
+    start_test("push_ends_on_second_sync");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+    sync_pair_case(1, 0, TMO_REJ_NONE, 4);
+    sync_pair_case(1, 2, TMO_REJ_SYNC, 4);
+    sync_pair_case(2, 2, TMO_REJ_SYNC, 5);
+    sync_pair_case(1, 3, TMO_REJ_NONE, 4);
+    sync_pair_case(2, 3, TMO_REJ_NONE, 5);
+    expect_true(m.n_abort == 2, $sformatf("two pushes ended by SYNC, saw %0d", m.n_abort));
+
+    // Syncs every second clock: the host push is answered within five clocks.
+    c            = m.count;
+    st.host_req  = 1'b1;
+    st.host_bank = 1'b1;
+    st.host_idx  = c + 64'd100000;
+    waited       = 0;
+    moves        = m.n_moved;
+    while (st.host_req && waited < 40) begin
+      st.sync      = waited % 2 == 0;
+      st.sync_load = c + 64'(1000 * (waited + 1));
+      tick();
+      waited++;
+    end
+    expect_true(!st.host_req && host_log[$] == TMO_REJ_SYNC && waited <= 5, $sformatf(
+                "verdict under a run of syncs after %0d clocks", waited));
+
+    // A revert push restarts at every sync and is checked once they stop.
+    eng_request(1'b1, c, 1'b1);
+    for (int i = 0; i < 16; i++) begin
+      st.sync      = i % 2 == 0;
+      st.sync_load = c + 64'(2000 * (i + 1));
+      tick();
+    end
+    st.sync = 1'b0;
+    eng_push(1'b1, c, 1'b1, ok);
+    expect_true(ok && m.n_revert_repush >= 7, $sformatf(
+                "revert accepted after %0d restarts", m.n_revert_repush));
+    end_test();
+  endtask
+
   // RANDOM RUNS
   task automatic random_knobs(int flavour);
     set_quiet();
@@ -1408,11 +1712,18 @@ module tb_tmo_in;
         p_load      = 100;
         p_flush_eng = 10;
       end
+      6: begin
+        beat_mode   = BEAT_ALL;
+        p_host      = 300;
+        p_sync      = 250;
+        p_sync_hold = 0;
+        p_load      = 500;
+      end
       default: ;
     endcase
   endtask
 
-  task automatic test_random(int flavour, int clocks, ref int tallies[13]);
+  task automatic test_random(int flavour, int clocks, ref int tallies[16]);
     start_test($sformatf("random_%0d", flavour));
     random_knobs(flavour);
     if (flavour == 5) begin
@@ -1436,11 +1747,15 @@ module tb_tmo_in;
     tallies[10] += m.n_rule_in_check;
     tallies[11] += m.n_held_level;
     tallies[12] += m.n_revert_repush;
-    $display("  fires %0d/%0d, rejects full %0d lead %0d order %0d", m.n_fire_lane[0],
-             m.n_fire_lane[1], m.n_rej[TMO_REJ_FULL], m.n_rej[TMO_REJ_LEAD],
-             m.n_rej[TMO_REJ_ORDER]);
-    $display("  late %0d, moved %0d, restarts %0d (revert %0d), cancels %0d, reverts moved %0d",
-             m.n_late, m.n_moved, m.n_restart, m.n_revert_repush, m.n_cancel, m.n_revert_moved);
+    tallies[13] += m.n_rej[TMO_REJ_FAR];
+    tallies[14] += m.n_abort;
+    tallies[15] += m.n_far_drop;
+    $display("  fires %0d/%0d, rejects full %0d lead %0d far %0d order %0d sync %0d",
+             m.n_fire_lane[0], m.n_fire_lane[1], m.n_rej[TMO_REJ_FULL], m.n_rej[TMO_REJ_LEAD],
+             m.n_rej[TMO_REJ_FAR], m.n_rej[TMO_REJ_ORDER], m.n_abort);
+    $display("  late %0d (beyond the limit %0d), moved %0d, restarts %0d (revert %0d)", m.n_late,
+             m.n_far_drop, m.n_moved, m.n_restart, m.n_revert_repush);
+    $display("  cancels %0d, reverts moved %0d", m.n_cancel, m.n_revert_moved);
     end_test();
   endtask
 
@@ -1462,8 +1777,8 @@ module tb_tmo_in;
   endtask
 
   // Each listed event must have happened somewhere in the random runs.
-  task automatic test_random_reach(int tallies[13]);
-    string names[13] = '{
+  task automatic test_random_reach(int tallies[16]);
+    string names[16] = '{
         "lane-0 fires",
         "lane-1 fires",
         "FULL",
@@ -1476,7 +1791,10 @@ module tb_tmo_in;
         "reverts moved",
         "sync rules during a push check",
         "beats under a held sync level",
-        "revert push restarts"
+        "revert push restarts",
+        "FAR",
+        "pushes ended by SYNC",
+        "rule drops beyond the limit"
     };
     test_name   = "random_reach";
     test_errors = 0;
@@ -1493,7 +1811,7 @@ module tb_tmo_in;
   initial begin
     int seed;
     int clocks;
-    int tallies[13];
+    int tallies[16];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     void'($urandom(seed));
@@ -1522,8 +1840,13 @@ module tb_tmo_in;
     test_full();
     test_flushes();
     test_host_engine_same_clock();
+    test_far_limit();
+    test_far_flush();
+    test_far_after_sync();
+    test_far_order_flush();
+    test_sync_abort();
     test_reset_mid_traffic();
-    for (int flavour = 0; flavour <= 5; flavour++) test_random(flavour, clocks, tallies);
+    for (int flavour = 0; flavour <= 6; flavour++) test_random(flavour, clocks, tallies);
     test_random_reach(tallies);
 
     $display("%0d passed, %0d failed", total_passed, total_failed);

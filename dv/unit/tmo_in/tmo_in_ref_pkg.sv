@@ -4,6 +4,7 @@ package tmo_in_ref_pkg;
   `include "tmo_defs.vh"
 
   localparam int RING = 1024;  // tx_on samples kept, well past the longest delay
+  localparam longint MAX_LEAD = longint'(TMO_MAX_LEAD);
 
   typedef struct packed {
     logic [1:0]  src;
@@ -88,7 +89,9 @@ package tmo_in_ref_pkg;
     logic            [63:0] chk_idx;
     logic            [63:0] chk_count;
     logic            [63:0] chk_tail;
-    bit                     chk_had;
+    bit                     chk_had;  // a tail to compare, with no sync check running
+    bit                     chk_any;  // queue not empty, for a revert push
+    bit                     chk_again;  // a host push restarted once
     bit                     chk_rule_had;  // a sync rule acted during the check
     logic            [63:0] chk_rule_tail;
     longint unsigned        chk_start;
@@ -103,18 +106,21 @@ package tmo_in_ref_pkg;
     bit                     e_busy;
     bit                     e_cancel;
     bit                     e_restart;
+    bit                     e_abort;
     bit                     e_done;
     bit                     e_host;
-    logic            [ 1:0] e_rej;
+    logic            [ 2:0] e_rej;
     bit                     e_pending;
     logic            [ 1:0] e_lock;
 
     // EVENT TALLIES
     int                     n_fire_lane                                                      [   2];
-    int                     n_rej                                                            [   4];
+    int                     n_rej                                                            [   8];
     int                     n_late;
+    int                     n_far_drop;  // host entries the rule dropped beyond the limit
     int                     n_moved;
     int                     n_restart;
+    int                     n_abort;
     int                     n_cancel;
     int                     n_accept_eng;
     int                     n_revert_moved;
@@ -162,6 +168,8 @@ package tmo_in_ref_pkg;
       chk_count     = '0;
       chk_tail      = '0;
       chk_had       = 0;
+      chk_any       = 0;
+      chk_again     = 0;
       chk_rule_had  = 0;
       chk_rule_tail = '0;
       chk_start     = 0;
@@ -171,6 +179,7 @@ package tmo_in_ref_pkg;
       e_busy        = 0;
       e_cancel      = 0;
       e_restart     = 0;
+      e_abort       = 0;
       e_done        = 0;
       e_host        = 0;
       e_rej         = '0;
@@ -183,8 +192,10 @@ package tmo_in_ref_pkg;
       n_fire_lane[1] = 0;
       foreach (n_rej[i]) n_rej[i] = 0;
       n_late          = 0;
+      n_far_drop      = 0;
       n_moved         = 0;
       n_restart       = 0;
+      n_abort         = 0;
       n_cancel        = 0;
       n_accept_eng    = 0;
       n_revert_moved  = 0;
@@ -200,11 +211,14 @@ package tmo_in_ref_pkg;
     endfunction
 
     // The check starts against the count and the queue after the accept edge.
-    // A revert push takes C + 66 at every start and restart.
-    function void snapshot_check();
+    // While a sync check runs, those entries are not compared, only the tail
+    // that its rule leaves. A revert push takes C + 66 at every start and
+    // restart.
+    function void snapshot_check(bit pending);
       chk_start    = clock_no;
       chk_count    = count;
-      chk_had      = q.size() != 0;
+      chk_any      = q.size() != 0;
+      chk_had      = chk_any && !pending;
       chk_tail     = chk_had ? q[q.size()-1].idx : '0;
       chk_rule_had = 0;
       if (chk_src == TMO_SRC_REVERT) chk_idx = count + 64'(TMO_MIN_LEAD + TMO_MIN_GAP);
@@ -220,6 +234,7 @@ package tmo_in_ref_pkg;
     swap_t        x_fired;
     bit           x_rule;
     bit           x_late;
+    int           x_far_drops;
     bit           x_rev_moved;
     swap_t        x_ruled     [$];  // what the sync rule leaves of the queue
     swap_t        x_left      [$];  // queue after the edge, before a push joins
@@ -231,6 +246,7 @@ package tmo_in_ref_pkg;
 
       in = s;
       e_restart = 0;
+      e_abort = 0;
       e_cancel = 0;
       e_done = 0;
       e_rej = TMO_REJ_NONE;
@@ -250,6 +266,7 @@ package tmo_in_ref_pkg;
       // SYNC RULE AT EDGE k+1, on the entries held now
       x_rule      = sc_on && (clock_no + 1 == sc_edge + TMO_SYNC_CLK);
       x_late      = 0;
+      x_far_drops = 0;
       x_rev_moved = 0;
       drop.delete();
       x_ruled.delete();
@@ -260,9 +277,10 @@ package tmo_in_ref_pkg;
         if (x_rule) begin
           longint dl = distance(e.idx, sc_load);
           if (e.src == TMO_SRC_ENGINE) d = 1;
-          if (e.src == TMO_SRC_HOST && (dl < TMO_MIN_LEAD ||
+          if (e.src == TMO_SRC_HOST && (dl < TMO_MIN_LEAD || dl > MAX_LEAD ||
                                         (x_rev_moved && dl < TMO_MIN_LEAD + TMO_MIN_GAP)))
             d = 1;
+          if (e.src == TMO_SRC_HOST && dl > MAX_LEAD) x_far_drops++;
           if (e.src == TMO_SRC_REVERT) e.idx = sc_load + 64'(TMO_MIN_LEAD);
           if (d) x_late = 1;
           else x_ruled.push_back(e);
@@ -271,19 +289,29 @@ package tmo_in_ref_pkg;
       end
 
       // A moving sync at the edge after the accept edge or the one after that
-      // restarts a host or revert push and cancels an engine push.
+      // restarts a host or revert push and cancels an engine push. A host
+      // push restarts once, and a second such sync ends it with SYNC.
       in_window = chk_on && sync_s1 && (clock_no == chk_start + 1 || clock_no == chk_start + 2);
       if (chk_on && chk_src == TMO_SRC_ENGINE && (s.eng_flush || in_window)) e_cancel = 1;
       // A cancel by the sync at edge k frees the bank in clock k; a flush
       // cancels at the edge that samples it.
       e_busy = chk_on && !(in_window && chk_src == TMO_SRC_ENGINE);
-      if (in_window && chk_src != TMO_SRC_ENGINE) begin
+      if (in_window && chk_src == TMO_SRC_HOST && chk_again) begin
+        e_abort = 1;
+      end else if (in_window && chk_src != TMO_SRC_ENGINE) begin
         e_restart = 1;
-        snapshot_check();
+        if (chk_src == TMO_SRC_HOST) chk_again = 1;
+        snapshot_check(1'b1);
+      end
+
+      if (e_abort) begin
+        e_done = 1;
+        e_host = chk_host;
+        e_rej  = TMO_REJ_SYNC;
       end
 
       // VERDICT AT EDGE k+1, with the tail left by a rule at the same edge
-      if (chk_on && !e_cancel && clock_no == chk_start + TMO_PUSH_CLK - 1) begin
+      if (chk_on && !e_cancel && !e_abort && clock_no == chk_start + TMO_PUSH_CLK - 1) begin
         bit rule_had = chk_rule_had;
         logic [63:0] rule_tail = chk_rule_tail;
         if (x_rule) begin
@@ -294,11 +322,12 @@ package tmo_in_ref_pkg;
         e_host = chk_host;
         if (q.size() == TMO_SWQ_DEPTH) e_rej = TMO_REJ_FULL;
         else if (distance(chk_idx, chk_count) < TMO_MIN_LEAD) e_rej = TMO_REJ_LEAD;
+        else if (distance(chk_idx, chk_count) > MAX_LEAD) e_rej = TMO_REJ_FAR;
         else if ((chk_had && distance(
                 chk_idx, chk_tail
             ) < TMO_MIN_GAP) || (rule_had && distance(
                 chk_idx, rule_tail
-            ) < TMO_MIN_GAP) || (chk_had && chk_src == TMO_SRC_REVERT))
+            ) < TMO_MIN_GAP) || (chk_any && chk_src == TMO_SRC_REVERT))
           e_rej = TMO_REJ_ORDER;
       end
 
@@ -327,7 +356,8 @@ package tmo_in_ref_pkg;
           chk_idx  = s.eng_idx;
           chk_src  = s.eng_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE;
         end
-        snapshot_check();
+        chk_again = 0;
+        snapshot_check(e_pending);
         e_busy = 1;
       end
 
@@ -357,6 +387,7 @@ package tmo_in_ref_pkg;
         n_restart++;
         if (chk_src == TMO_SRC_REVERT) n_revert_repush++;
       end
+      if (e_abort) n_abort++;
       if (e_cancel) n_cancel++;
       if (e_done || e_cancel) chk_on = 0;
 
@@ -407,6 +438,7 @@ package tmo_in_ref_pkg;
       end
       ev_late = x_late;
       if (x_late) n_late++;
+      n_far_drop += x_far_drops;
       if (x_moved) n_moved++;
       if (s.sync && sync_prev && x_beat) n_held_level++;
 
