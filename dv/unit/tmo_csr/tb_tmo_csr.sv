@@ -240,7 +240,7 @@ module tb_tmo_csr #(
           in_push_done <= 1'b1;
           if (push_random) begin
             in_push_ok  <= ($urandom_range(0, 2) != 0);
-            in_push_rej <= $urandom_range(0, 1) ? 3'($urandom_range(1, 3)) :
+            in_push_rej <= ($urandom_range(0, 1) != 0) ? 3'($urandom_range(1, 3)) :
                 3'($urandom_range(5, 6));
           end else begin
             in_push_ok  <= next_ok;
