@@ -70,7 +70,7 @@ module tmo_in #(
   localparam integer DRAIN_W = 5;
   localparam [DRAIN_W-1:0] DRAIN_START = TMO_DRAIN_CLK[DRAIN_W-1:0];
   localparam [HALF_W-1:0] ONE = 1;
-  localparam [HALF_W-1:0] LANE_STEP = TMO_LANES;
+  localparam [HALF_W-1:0] LANE_STEP = TMO_LANES[HALF_W-1:0];
 
   // READY
   reg tready;

@@ -54,18 +54,23 @@ module tmo_swq #(
   // High-half distance flags, resolved a clock after the adds
   localparam integer HI_W = TMO_DIST_W;
 
-  localparam [HALF_W-1:0] LEAD_LIMIT = TMO_MIN_LEAD;
-  localparam [HALF_W-1:0] ORDER_LIMIT = TMO_MIN_GAP;
-  localparam [HALF_W-1:0] BEHIND_LIMIT = TMO_MIN_LEAD + TMO_MIN_GAP;
+  // Constants are cut to the half width, so a small count width builds clean
+  localparam integer BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
+  localparam integer REVERT_STEP = TMO_MIN_LEAD - 2;
+  localparam integer REVERT_PREV_STEP = TMO_MIN_LEAD - 3;
+
+  localparam [HALF_W-1:0] LEAD_LIMIT = TMO_MIN_LEAD[HALF_W-1:0];
+  localparam [HALF_W-1:0] ORDER_LIMIT = TMO_MIN_GAP[HALF_W-1:0];
+  localparam [HALF_W-1:0] BEHIND_LIMIT = BEHIND[HALF_W-1:0];
 
   // The count is L + 2 in the clock after a moving sync. A revert entry goes
   // to L + 64 as C + 62, with its lane-1 match value C + 61.
-  localparam [HALF_W:0] REVERT_ADD = TMO_MIN_LEAD - 2;
-  localparam [HALF_W:0] REVERT_PREV_ADD = TMO_MIN_LEAD - 3;
+  localparam [HALF_W:0] REVERT_ADD = {1'b0, REVERT_STEP[HALF_W-1:0]};
+  localparam [HALF_W:0] REVERT_PREV_ADD = {1'b0, REVERT_PREV_STEP[HALF_W-1:0]};
 
   // A revert push ignores its own index and takes C + 66 whenever its check
   // starts or restarts, which is L + 68 after a moving sync.
-  localparam [HALF_W:0] REVERT_PUSH_ADD = TMO_MIN_LEAD + TMO_MIN_GAP;
+  localparam [HALF_W:0] REVERT_PUSH_ADD = {1'b0, BEHIND[HALF_W-1:0]};
 
   // d < limit from the high-half flags and the low-half compare
   function below;
