@@ -71,8 +71,8 @@ output register (stage 32). A beat accepted at edge t is presented on
 ``m_axis_tx`` after edge t+31 and sampled by the transport at edge t+32. Every
 multiply has a stage of its own and no stage holds more than one
 carry-propagate add, none of them wider than 32 bits. Wider quantities (the
-sample counter and the queue distances) are split into 32-bit halves over
-two stages.
+sample counter, the queue distances and the 40-bit convolution sum) are
+split into halves of at most 32 bits over two stages.
 
 ====== ======== =========================================================
 Stage  Unit     Work
@@ -87,10 +87,10 @@ Stage  Unit     Work
 16     tmo_bfg  per-order shift and saturation to U18
 17     tmo_bfg  basis multiplies (tap 0 and cross terms)
 18     tmo_bfg  basis saturation to S18 and data-side sum ``a+b``
-19     tmo_cnv  three real multiplies per complex term, ten LSBs dropped
-20     tmo_cnv  recombination into real and imaginary parts
-21-23  tmo_cnv  three adder levels inside each term slice
-24-26  tmo_cnv  three adder levels across slices and the identity term
+19     tmo_cnv  three real multiplies per complex term, two LSBs dropped
+20-24  tmo_cnv  carry-save reduction of the products and the identity term
+25     tmo_cnv  carry-propagate add of the lower half of the 40-bit sum
+26     tmo_cnv  carry-propagate add of the upper half
 27     tmo_cnv  convergent rounding and saturation to S16 at two input LSBs
 28     tmo_out  bypass select into S17 at input scale
 29     tmo_out  output gain multiply
@@ -179,29 +179,43 @@ Convolution
 A coefficient is S18 with 16 fractional bits, ``c + jd``. The bank stores
 ``c``, ``d``, ``c + d`` and ``d - c`` (S19), the sums being formed when the
 coefficient is written. For basis ``a + jb`` with ``g = a + b``, stage 19
-forms the three products and keeps their upper bits (a bit select)::
+forms the three products and drops their two LSBs::
 
-    k1 = (c * g) >>> 10      k2 = (a * (d - c)) >>> 10      k3 = (b * (c + d)) >>> 10
+    k1 = (c * g) >>> 2      k2 = (a * (d - c)) >>> 2      k3 = (b * (c + d)) >>> 2
 
-Each is S27, because every full product is at most 2^35 in magnitude. Stage
-20 recombines::
+``>>>`` is the arithmetic shift, so each product is rounded toward minus
+infinity. Every full product is at most 2^35 in magnitude, so each of k1, k2
+and k3 is S35. The term contributes::
 
-    p_re = k1 - k3          p_im = k1 + k2                    S28
+    p_re = k1 - k3          p_im = k1 + k2
 
-The identity term is ``x << 8``. Stages 21 to 26 add the 47 products and the
-identity term in a tree, exactly (no rounding, no wrap). The worst-case sum,
-47 times 2^25 plus the identity, is below 2^31, so the tree fits 32 bits and
-no add is wider. Dropping the ten bits costs a bias of at most 0.1 output LSB
-and no measurable noise. Stage 27 rounds to two input LSBs with
+and ``|p_re|, |p_im| <= 2^33``, because ``ac - bd`` and ``ad + bc`` are below
+2^35 in magnitude and the two roundings move the difference by less than one.
+The identity term is ``x << 16``. The accumulator is S40::
+
+    acc = (x << 16) + sum_i p_i                          S40
+
+The worst case, 47 terms at 2^33 and the identity at 2^31, is
+``189 * 2^31 < 2^39``, so acc never leaves S40 for any coefficients and any
+input. Dropping one LSB fewer would need 2^39.6, which does not fit. The
+dropped bits cost a bias below 2^-10 output LSB.
+
+Stages 20 to 24 reduce the rows ``k1``, ``-k3`` (real part), ``k1``, ``k2``
+(imaginary part) of every term and the identity term to two 40-bit rows with
+carry-save compressors. No carry-propagate add is made before stage 25, and
+the recombination of ``p_re`` and ``p_im`` happens inside the reduction, so
+the order of the additions is free. The reduction works modulo 2^40, because
+acc is exact and fits S40. Stage 25 adds the lower halves of the two rows and
+keeps the carry, and stage 26 adds the upper halves with that carry, so
+neither add is wider than 32 bits. Stage 27 rounds to two input LSBs with
 round-half-to-even and saturates::
 
-    acc = (x << 8) + sum_i p_i                          S32
-    q   = acc >>> 9, rem = acc[8:0]
-    q   = q + 1  if rem > 2^8, or rem == 2^8 and q is odd
+    q   = acc >>> 17, rem = acc[16:0]
+    q   = q + 1  if rem > 2^16, or rem == 2^16 and q is odd
     y   = sat_S16(q)                                    LSB = 2 input LSBs
 
 A lane counts as saturated when I or Q saturates. Saturated lanes of valid
-beats are counted in SAT_CNV. The tree adds in any order, since it is exact.
+beats are counted in SAT_CNV.
 
 With all coefficients zero, ``y = x / 2`` rounded to even, so the output
 loses the input LSB (an error below -90 dBFS). Bypass passes the input
