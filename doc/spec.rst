@@ -72,7 +72,11 @@ output register (stage 32). A beat accepted at edge t is presented on
 multiply has a stage of its own and no stage holds more than one
 carry-propagate add, none of them wider than 32 bits. Wider quantities (the
 sample counter, the queue distances and the 40-bit convolution sum) are
-split into halves of at most 32 bits over two stages.
+split into halves of at most 32 bits over two stages. A level of carry-save
+compressors holds no carry chain and is not counted as an add. A stage
+holds at most three levels of 3:2 compressors (or two of 4:2) in place of
+its add, which the 95 rows of each part of the convolution need in the five
+stages 20 to 24 (eleven 3:2 levels).
 
 ====== ======== =========================================================
 Stage  Unit     Work
@@ -160,6 +164,10 @@ advances with valid beats, so each aligned term costs two real multiplies per
 sample. The cross products take ``P_k`` from a history of the shifted powers,
 so every sample keeps the shifts of its own beat. Histories reset to zero.
 
+Note that the saturation of ``b_k`` for k >= 1 cannot act, because
+``|x * P_k| < 2^33`` gives ``|b_k| <= 2^16``. It is kept, and the rest of the
+path is sized for an S18 basis at full scale.
+
 Coefficient order
 ~~~~~~~~~~~~~~~~~
 
@@ -189,16 +197,21 @@ and k3 is S35. The term contributes::
 
     p_re = k1 - k3          p_im = k1 + k2
 
-and ``|p_re|, |p_im| <= 2^33``, because ``ac - bd`` and ``ad + bc`` are below
-2^35 in magnitude and the two roundings move the difference by less than one.
+and ``|p_re|, |p_im| <= 2^33``. The exact values satisfy ``|ac - bd| < 2^35``
+and ``|ad + bc| <= 2^35`` (equal for ``a = b = c = d = -2^17``). The two
+roundings move ``p_re`` by less than one either way and ``p_im`` by less than
+two, downward only, which keeps both within the bound.
 The identity term is ``x << 16``. The accumulator is S40::
 
     acc = (x << 16) + sum_i p_i                          S40
 
 The worst case, 47 terms at 2^33 and the identity at 2^31, is
 ``189 * 2^31 < 2^39``, so acc never leaves S40 for any coefficients and any
-input. Dropping one LSB fewer would need 2^39.6, which does not fit. The
-dropped bits cost a bias below 2^-10 output LSB.
+input. The accumulator is sized for any S18 basis on purpose, although
+stage 18 never gives more than 2^16 in magnitude for k >= 1, so that a later
+change of the basis scaling cannot wrap it. With an S18 basis at full scale,
+dropping one LSB fewer would need 2^39.6, which does not fit. The dropped bits
+cost a bias below 2^-10 output LSB.
 
 Stages 20 to 24 reduce the rows ``k1``, ``-k3`` (real part), ``k1``, ``k2``
 (imaginary part) of every term and the identity term to two 40-bit rows with
@@ -218,8 +231,9 @@ A lane counts as saturated when I or Q saturates. Saturated lanes of valid
 beats are counted in SAT_CNV.
 
 With all coefficients zero, ``y = x / 2`` rounded to even, so the output
-loses the input LSB (an error below -90 dBFS). Bypass passes the input
-exactly.
+loses the input LSB (an error below -90 dBFS). An input of 32767 then gives
+``y = 16384`` and ``w = 32768``, which saturates in stage 31 and counts in
+SAT_OUT at a gain of one. Bypass passes the input exactly.
 
 Each lane has a coefficient register in front of its multipliers. It loads
 the whole bank named by the lane's bank tag one stage ahead of the multiply,
