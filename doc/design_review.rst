@@ -326,3 +326,56 @@ model was run in a closed loop before any RTL of the engine existed.
      - low
      - CAP_ERROR alone.
      - test_unit_cap
+
+Convolution review
+------------------
+
+The 40-bit carry-save convolution replaced the 32-bit tree of T3. Before its
+RTL was changed, the revised section was read against the requirements by a
+reader who had not worked on tmo_cnv. The reader worked worst-case sums,
+cancelling terms, sign handling, rounding ties, the saturation boundaries and
+a swap on lane 1 through it in exact integer arithmetic, and found the cases
+below. The worst sum, cancellation, the carry-save reduction modulo 2^40 with
+the final add split in two, the rounding ties and the lane-1 swap showed no
+fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The stated reason for ``|p| <= 2^33`` was wrong. ``ad + bc`` reaches
+       2^35 exactly for ``a = b = c = d = -2^17``, and the two roundings of
+       ``p_im`` can move it by up to two (a = 1, b = 2, c = 1, d = 4 gives
+       1.5 exactly and ``p_im = 0``).
+     - low
+     - The bound holds and its reason is restated.
+     - worst_sum, cnv_cancel (``make test``)
+   * - C2
+     - Dropping two LSBs is the least only for a full-scale S18 basis, which
+       stage 18 never gives for k >= 1.
+     - low
+     - The path is sized for an S18 basis on purpose, and the specification
+       says that the saturation of ``b_k`` cannot act for k >= 1.
+     - worst_sum (``make test``), coverage exclusion list
+   * - C3
+     - 95 rows a part need eleven levels of 3:2 compressors in five stages,
+       so a stage holds three levels. Read literally, that is more than one
+       add a stage.
+     - medium
+     - A compressor level holds no carry chain and is not counted as an
+       add. A stage holds at most three 3:2 levels or two 4:2 levels in
+       place of its add. Carry-propagate adds stay at one a stage and at
+       most 32 bits.
+     - ``make synth`` (stage timing)
+   * - C4
+     - With all coefficients zero an input of 32767 gives ``y = 16384`` and
+       saturates in stage 31, which counts in SAT_OUT at a gain of one.
+     - low
+     - The specification states it.
+     - sat_cnt (``make test``)
