@@ -170,7 +170,7 @@ module tmo_bfg_lane #(
   wire [TMO_ORDERS*TMO_POW_W-1:0] pow_next;
   wire [TMO_ORDERS-1:0] pow_sat;
 
-  reg [TMO_ORDERS*TMO_POW_W-1:0] pow_s16;
+  reg [TMO_CROSS_K*TMO_POW_W-1:0] pow_s16;  // cross orders only
 
   genvar order;
   generate
@@ -186,7 +186,7 @@ module tmo_bfg_lane #(
   endgenerate
 
   always @(posedge clk) begin
-    pow_s16 <= pow_next;
+    pow_s16 <= pow_next[0+:TMO_CROSS_K*TMO_POW_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -200,7 +200,7 @@ module tmo_bfg_lane #(
   assign lane_data_s15     = data_pipe[TMO_ST_POW6];
   assign lane_data_s16     = data_pipe[TMO_ST_SHIFT];
   assign lane_pow_next_s16 = pow_next[0+:TMO_CROSS_K*TMO_POW_W];
-  assign lane_pow_s16      = pow_s16[0+:TMO_CROSS_K*TMO_POW_W];
+  assign lane_pow_s16      = pow_s16;
 
   // STAGES 17 AND 18: TAP-0 TERMS
   wire [TMO_SAMPLE_W-1:0] data_re_s17 = data_pipe[TMO_ST_BMUL][TMO_SAMPLE_W-1:0];
@@ -224,8 +224,8 @@ module tmo_bfg_lane #(
     for (order = 1; order <= TMO_ORDERS; order = order + 1) begin : g_tap0
       tmo_bfg_term u_term (
           .clk           (clk),
-          .term_data_s16 (data_pipe[TMO_ST_SHIFT]),
-          .term_pow_s16  (pow_s16[(order-1)*TMO_POW_W+:TMO_POW_W]),
+          .term_data_s15 (data_pipe[TMO_ST_POW6]),
+          .term_pow_s15  (pow_next[(order-1)*TMO_POW_W+:TMO_POW_W]),
           .term_basis_s18(lane_tap0_s18[order*TMO_TERM_W+:TMO_TERM_W])
       );
     end
@@ -237,19 +237,11 @@ module tmo_bfg_lane #(
   };
 
   // STAGES 17 AND 18: CROSS TERMS
-  // The operands from other samples are registered here at stage 16, so that every
-  // multiplier of the lane starts at a flop of its own. Offset l = -2 is this sample.
+  // Each term registers its operands from other samples at stage 16 itself. Offset l = -2
+  // is this sample.
   genvar offset;
   generate
     if (CROSS_EN != 0) begin : g_cross
-      reg [TMO_CPLX_W-1:0] cross_data_s16;
-      reg [TMO_CROSS_K*OTHER_L*TMO_POW_W-1:0] cross_pow_s16;
-
-      always @(posedge clk) begin
-        cross_data_s16 <= bfg_cross_data_next_s16;
-        cross_pow_s16  <= bfg_cross_pow_next_s16;
-      end
-
       for (order = 0; order < TMO_CROSS_K; order = order + 1) begin : g_cross_order
         for (offset = 0; offset < TMO_CROSS_L; offset = offset + 1) begin : g_offset
           localparam integer TERM = order * TMO_CROSS_L + offset;
@@ -258,15 +250,15 @@ module tmo_bfg_lane #(
           wire [TMO_POW_W-1:0] pow;
 
           if (offset == 0) begin : g_own
-            assign pow = pow_s16[order*TMO_POW_W+:TMO_POW_W];
+            assign pow = pow_next[order*TMO_POW_W+:TMO_POW_W];
           end else begin : g_other
-            assign pow = cross_pow_s16[OTHER*TMO_POW_W+:TMO_POW_W];
+            assign pow = bfg_cross_pow_next_s16[OTHER*TMO_POW_W+:TMO_POW_W];
           end
 
           tmo_bfg_term u_term (
               .clk           (clk),
-              .term_data_s16 (cross_data_s16),
-              .term_pow_s16  (pow),
+              .term_data_s15 (bfg_cross_data_next_s16),
+              .term_pow_s15  (pow),
               .term_basis_s18(lane_cross_s18[TERM*TMO_TERM_W+:TMO_TERM_W])
           );
         end

@@ -1,8 +1,8 @@
 // One complex basis term: sample times power at stage 17, S18 basis and a+b sum at stage 18.
 module tmo_bfg_term (
     input  wire        clk,
-    input  wire [31:0] term_data_s16,
-    input  wire [17:0] term_pow_s16,
+    input  wire [31:0] term_data_s15,
+    input  wire [17:0] term_pow_s15,
     output wire [54:0] term_basis_s18
 );
 
@@ -13,12 +13,26 @@ module tmo_bfg_term (
   localparam integer KEEP_W = PROD_W - TMO_BSHR;
   localparam integer DATA_EXT = OPND_W - TMO_SAMPLE_W;
 
-  wire [TMO_SAMPLE_W-1:0] data_re = term_data_s16[TMO_SAMPLE_W-1:0];
-  wire [TMO_SAMPLE_W-1:0] data_im = term_data_s16[TMO_CPLX_W-1:TMO_SAMPLE_W];
+  // STAGE 16 OPERAND COPIES
+  // Every term registers its own operands, so that no register drives the
+  // multipliers of several terms. The copies are equal to each other and to
+  // the lane's own stage-16 registers, and keep stops synthesis from joining
+  // them back into one register of high fan-out.
+  reg [TMO_CPLX_W-1:0] data_s16;
+  reg [ TMO_POW_W-1:0] pow_s16;
+
+  (* keep *)
+  always @(posedge clk) begin
+    data_s16 <= term_data_s15;
+    pow_s16  <= term_pow_s15;
+  end
+
+  wire [TMO_SAMPLE_W-1:0] data_re = data_s16[TMO_SAMPLE_W-1:0];
+  wire [TMO_SAMPLE_W-1:0] data_im = data_s16[TMO_CPLX_W-1:TMO_SAMPLE_W];
 
   wire signed [OPND_W-1:0] data_re_opnd = $signed({{DATA_EXT{data_re[TMO_SAMPLE_W-1]}}, data_re});
   wire signed [OPND_W-1:0] data_im_opnd = $signed({{DATA_EXT{data_im[TMO_SAMPLE_W-1]}}, data_im});
-  wire signed [OPND_W-1:0] pow_opnd = $signed({1'b0, term_pow_s16});
+  wire signed [OPND_W-1:0] pow_opnd = $signed({1'b0, pow_s16});
 
   // STAGE 17: BASIS MULTIPLY
   // Only bits PROD_W-1 down to TMO_BSHR are kept, so the rest go unread.
