@@ -1,4 +1,4 @@
-// Convolution: coefficient banks, three-multiply complex products and adder trees.
+// Convolution: coefficient banks, three-multiply complex products and a 40-bit carry-save sum.
 module tmo_cnv #(
     parameter integer CROSS_EN = 1
 ) (
@@ -41,16 +41,43 @@ module tmo_cnv #(
   localparam integer LANES = TMO_LANES;
   localparam integer TERMS = (CROSS_EN != 0) ? TMO_TERMS_MAX : TMO_ALIGNED;
   localparam integer SLICES = (TERMS + TMO_SLICE_TERMS - 1) / TMO_SLICE_TERMS;
-  localparam integer LEAVES = SLICES + 1;  // slices and the identity term
+  localparam integer XROWS = 2 * SLICES + 2;  // slice rows, the identity and the constant
   localparam integer SLOT_W = TMO_TERM_W;
   localparam integer CSLOT_W = TMO_CSLOT_W;
-  localparam integer PART_W = TMO_RECOMB_W + 3;  // after three levels inside a slice
   localparam integer ACC_W = TMO_ACC_W;
+  localparam integer LO_W = TMO_ACC_LO_W;
+  localparam integer HI_W = ACC_W - LO_W;
   localparam integer S_W = TMO_SAMPLE_W;
-  localparam integer ID_W = S_W + TMO_ID_SHL;
   localparam integer QUOT_W = ACC_W - TMO_ACC_SHR;
   localparam integer VALID_STAGES = TMO_ST_ROUND - TMO_ST_CMUL;  // stages 19 to 26
-  localparam integer ID_STAGES = TMO_ST_TREE0 + 3 - TMO_ST_CMUL;  // stages 19 to 23
+  localparam integer ID_STAGES = TMO_ST_XSLICE - TMO_ST_CMUL;  // stages 19 to 22
+
+  // CONSTANT ROWS
+  // Each product leaves its rows biased by 2^Y * (4^D - 1) / 3 before the
+  // drop (D recoded digits of the X operand, Y bits in the other), the two
+  // complemented k3 rows of the real part each stand for -k3 - 1 + 2^35, and
+  // the identity row holds x with its sign bit inverted. One constant row a
+  // part takes all of that off, modulo 2^40.
+  function [63:0] part_constant;
+    input integer terms;
+    input integer imaginary;
+    reg [63:0] bias_k1;
+    reg [63:0] bias_k23;
+    reg [63:0] per_term;
+    begin
+      bias_k1  = ((((64'd1 << TMO_GSUM_X_W) - 64'd1) / 64'd3) << TMO_COEF_W) >> TMO_PDROP;
+      bias_k23 = ((((64'd1 << TMO_BASIS_W) - 64'd1) / 64'd3) << TMO_GSUM_W) >> TMO_PDROP;
+      if (imaginary == 0) begin
+        per_term = bias_k23 - bias_k1 + 64'd2 - (64'd1 << (TMO_PTRUNC_W + 1));
+      end else begin
+        per_term = 64'd0 - bias_k1 - bias_k23;
+      end
+      part_constant = per_term * terms - (64'd1 << (TMO_SAMPLE_W - 1 + TMO_ID_SHL));
+    end
+  endfunction
+
+  localparam [63:0] CONST_RE = part_constant(TERMS, 0);
+  localparam [63:0] CONST_IM = part_constant(TERMS, 1);
 
   // VALID PIPELINE
   reg [VALID_STAGES-1:0] valid_pipe;  // stage 19 in bit 0
@@ -72,7 +99,7 @@ module tmo_cnv #(
     data_pipe <= {data_pipe[(ID_STAGES-1)*TMO_BEAT_W-1:0], bfg_data_s18};
   end
 
-  wire [TMO_BEAT_W-1:0] data_s23 = data_pipe[(ID_STAGES-1)*TMO_BEAT_W+:TMO_BEAT_W];
+  wire [TMO_BEAT_W-1:0] data_s22 = data_pipe[(ID_STAGES-1)*TMO_BEAT_W+:TMO_BEAT_W];
 
   // ABSENT TERMS
   // The slot bus always carries 47 terms. Without cross terms their slots are
@@ -133,10 +160,10 @@ module tmo_cnv #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [LEAVES*PART_W-1:0] leaf_re;
-      wire [LEAVES*PART_W-1:0] leaf_im;
+      wire [XROWS*ACC_W-1:0] xrows_re;
+      wire [XROWS*ACC_W-1:0] xrows_im;
 
-      // TERM SLICES, STAGES 19 TO 23
+      // TERM SLICES, STAGES 19 TO 22
       for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
         localparam integer FIRST = slice * TMO_SLICE_TERMS;
         localparam integer LEFT = TERMS - FIRST;
@@ -146,58 +173,90 @@ module tmo_cnv #(
             .TERMS  (COUNT),
             .SLOT_W (SLOT_W),
             .CSLOT_W(CSLOT_W),
-            .SUM_W  (PART_W)
+            .ACC_W  (ACC_W)
         ) u_slice (
             .clk            (clk),
             .bfg_terms_s18  (bfg_terms_s18[(lane*TMO_TERMS_MAX+FIRST)*SLOT_W+:COUNT*SLOT_W]),
             .cnv_coef_s18   (coef_s18[(lane*TERMS+FIRST)*CSLOT_W+:COUNT*CSLOT_W]),
-            .cnv_part_re_s23(leaf_re[slice*PART_W+:PART_W]),
-            .cnv_part_im_s23(leaf_im[slice*PART_W+:PART_W])
+            .cnv_rows_re_s22(xrows_re[2*slice*ACC_W+:2*ACC_W]),
+            .cnv_rows_im_s22(xrows_im[2*slice*ACC_W+:2*ACC_W])
         );
       end
 
-      // IDENTITY TERM
-      wire [S_W-1:0] id_re = data_s23[lane*TMO_CPLX_W+:S_W];
-      wire [S_W-1:0] id_im = data_s23[lane*TMO_CPLX_W+S_W+:S_W];
+      // IDENTITY AND CONSTANT ROWS
+      // The identity enters with its sign bit inverted, which the constant
+      // row takes off again.
+      wire [S_W-1:0] id_re = data_s22[lane*TMO_CPLX_W+:S_W];
+      wire [S_W-1:0] id_im = data_s22[lane*TMO_CPLX_W+S_W+:S_W];
 
-      assign leaf_re[SLICES*PART_W+:PART_W] = {
-        {(PART_W - ID_W) {id_re[S_W-1]}}, id_re, {TMO_ID_SHL{1'b0}}
+      assign xrows_re[2*SLICES*ACC_W+:ACC_W] = {
+        {(ACC_W - S_W - TMO_ID_SHL) {1'b0}}, ~id_re[S_W-1], id_re[S_W-2:0], {TMO_ID_SHL{1'b0}}
       };
-      assign leaf_im[SLICES*PART_W+:PART_W] = {
-        {(PART_W - ID_W) {id_im[S_W-1]}}, id_im, {TMO_ID_SHL{1'b0}}
+      assign xrows_im[2*SLICES*ACC_W+:ACC_W] = {
+        {(ACC_W - S_W - TMO_ID_SHL) {1'b0}}, ~id_im[S_W-1], id_im[S_W-2:0], {TMO_ID_SHL{1'b0}}
       };
+      assign xrows_re[(2*SLICES+1)*ACC_W+:ACC_W] = CONST_RE[ACC_W-1:0];
+      assign xrows_im[(2*SLICES+1)*ACC_W+:ACC_W] = CONST_IM[ACC_W-1:0];
 
-      // CROSS-SLICE TREE, STAGES 24 TO 26
-      wire [ACC_W-1:0] acc_re_s26;
-      wire [ACC_W-1:0] acc_im_s26;
+      // CROSS-SLICE REDUCTION, STAGES 23 AND 24
+      wire [2*ACC_W-1:0] rows_re_s24;
+      wire [2*ACC_W-1:0] rows_im_s24;
 
       tmo_cnv_tree #(
-          .LEAVES(LEAVES),
-          .IN_W  (PART_W),
-          .OUT_W (ACC_W)
+          .ROWS  (XROWS),
+          .WIDTH (ACC_W),
+          .STAGES(TMO_XSLICE_STAGES)
       ) u_tree_re (
-          .clk     (clk),
-          .cnv_leaf(leaf_re),
-          .cnv_sum (acc_re_s26)
+          .clk      (clk),
+          .tree_rows(xrows_re),
+          .tree_out (rows_re_s24)
       );
 
       tmo_cnv_tree #(
-          .LEAVES(LEAVES),
-          .IN_W  (PART_W),
-          .OUT_W (ACC_W)
+          .ROWS  (XROWS),
+          .WIDTH (ACC_W),
+          .STAGES(TMO_XSLICE_STAGES)
       ) u_tree_im (
-          .clk     (clk),
-          .cnv_leaf(leaf_im),
-          .cnv_sum (acc_im_s26)
+          .clk      (clk),
+          .tree_rows(xrows_im),
+          .tree_out (rows_im_s24)
       );
 
-      // STAGE 27 ROUNDING
-      // Round half to even, then saturate to S16. The increment is the only
-      // carry chain, and the saturation test reads its top bits.
       wire [1:0] part_over;
 
       for (part = 0; part < 2; part = part + 1) begin : g_part
-        wire [ACC_W-1:0] acc = (part == 0) ? acc_re_s26 : acc_im_s26;
+        wire [2*ACC_W-1:0] rows_s24 = (part == 0) ? rows_re_s24 : rows_im_s24;
+        wire [  ACC_W-1:0] sum_s24 = rows_s24[0+:ACC_W];
+        wire [  ACC_W-1:0] carry_s24 = rows_s24[ACC_W+:ACC_W];
+
+        // STAGE 25 LOWER HALF
+        reg  [   LO_W-1:0] low_s25;
+        reg                low_carry_s25;
+        reg  [   HI_W-1:0] sum_hi_s25;
+        reg  [   HI_W-1:0] carry_hi_s25;
+
+        always @(posedge clk) begin
+          {low_carry_s25, low_s25} <= {1'b0, sum_s24[LO_W-1:0]} + {1'b0, carry_s24[LO_W-1:0]};
+          sum_hi_s25 <= sum_s24[ACC_W-1:LO_W];
+          carry_hi_s25 <= carry_s24[ACC_W-1:LO_W];
+        end
+
+        // STAGE 26 UPPER HALF
+        // The carry out of the top bit is dropped, because the sum is exact
+        // in S40.
+        reg [LO_W-1:0] low_s26;
+        reg [HI_W-1:0] high_s26;
+
+        always @(posedge clk) begin
+          low_s26  <= low_s25;
+          high_s26 <= sum_hi_s25 + carry_hi_s25 + {{(HI_W - 1) {1'b0}}, low_carry_s25};
+        end
+
+        wire [ACC_W-1:0] acc = {high_s26, low_s26};
+
+        // STAGE 27 ROUNDING
+        // Round half to even, then saturate to S16. The increment is the only
+        // carry chain, and the saturation test reads its top bits.
         wire [QUOT_W-1:0] quot = acc[ACC_W-1:TMO_ACC_SHR];
         wire rem_half = acc[TMO_ACC_SHR-1];
         wire rem_rest = |acc[TMO_ACC_SHR-2:0];

@@ -1,28 +1,29 @@
-// One lane and a group of up to eight terms: complex products and their partial sum.
+// One lane and a group of up to eight terms: carry-save products and their reduction to two rows.
 module tmo_cnv_slice #(
     parameter integer TERMS   = 8,
     parameter integer SLOT_W  = 55,  // {g, b_im, b_re}
     parameter integer CSLOT_W = 56,  // {c+d, d-c, c}
-    parameter integer SUM_W   = 31
+    parameter integer ACC_W   = 40
 ) (
     input  wire                     clk,
     input  wire [ TERMS*SLOT_W-1:0] bfg_terms_s18,
     input  wire [TERMS*CSLOT_W-1:0] cnv_coef_s18,
-    output wire [        SUM_W-1:0] cnv_part_re_s23,
-    output wire [        SUM_W-1:0] cnv_part_im_s23
+    output wire [      2*ACC_W-1:0] cnv_rows_re_s22,  // sum and carry rows
+    output wire [      2*ACC_W-1:0] cnv_rows_im_s22
 );
 
   `include "tmo_defs.vh"
 
   localparam integer B_W = TMO_BASIS_W;
   localparam integer G_W = TMO_GSUM_W;
+  localparam integer GX_W = TMO_GSUM_X_W;
   localparam integer C_W = TMO_COEF_W;
-  localparam integer P_W = TMO_PROD_W;
   localparam integer K_W = TMO_PTRUNC_W;
-  localparam integer R_W = TMO_RECOMB_W;
+  localparam integer ROWS = 4 * TERMS;  // two rows of each of two products a part
+  localparam integer PAD_W = ACC_W - K_W;
 
-  wire [TERMS*R_W-1:0] prod_re_s20;
-  wire [TERMS*R_W-1:0] prod_im_s20;
+  wire [ROWS*ACC_W-1:0] rows_re;
+  wire [ROWS*ACC_W-1:0] rows_im;
 
   genvar term;
 
@@ -30,64 +31,108 @@ module tmo_cnv_slice #(
     for (term = 0; term < TERMS; term = term + 1) begin : g_term
 
       // SLOT FIELDS
-      wire signed [B_W-1:0] basis_re = bfg_terms_s18[term*SLOT_W+:B_W];
-      wire signed [B_W-1:0] basis_im = bfg_terms_s18[term*SLOT_W+B_W+:B_W];
-      wire signed [G_W-1:0] basis_sum = bfg_terms_s18[term*SLOT_W+2*B_W+:G_W];
-      wire signed [C_W-1:0] coef_re = cnv_coef_s18[term*CSLOT_W+:C_W];
-      wire signed [G_W-1:0] coef_diff = cnv_coef_s18[term*CSLOT_W+C_W+:G_W];
-      wire signed [G_W-1:0] coef_sum = cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W];
+      wire [ B_W-1:0] basis_re = bfg_terms_s18[term*SLOT_W+:B_W];
+      wire [ B_W-1:0] basis_im = bfg_terms_s18[term*SLOT_W+B_W+:B_W];
+      wire [ G_W-1:0] basis_sum = bfg_terms_s18[term*SLOT_W+2*B_W+:G_W];
+      wire [ C_W-1:0] coef_re = cnv_coef_s18[term*CSLOT_W+:C_W];
+      wire [ G_W-1:0] coef_diff = cnv_coef_s18[term*CSLOT_W+C_W+:G_W];
+      wire [ G_W-1:0] coef_sum = cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W];
+      wire [GX_W-1:0] basis_sum_ext = {{(GX_W - G_W) {basis_sum[G_W-1]}}, basis_sum};
 
       // STAGE 19 MULTIPLIES
-      // The dropped bits still carry into the kept ones, so the full product
-      // is formed before the bit select.
-      wire signed [P_W-1:0] k1_full = coef_re * basis_sum;
-      wire signed [P_W-1:0] k2_full = basis_re * coef_diff;
-      wire signed [P_W-1:0] k3_full = basis_im * coef_sum;
-      wire unused_low = ^{k1_full[TMO_PDROP-1:0], k2_full[TMO_PDROP-1:0], k3_full[TMO_PDROP-1:0]};
+      // The basis is the recoded operand of each product, so a basis register
+      // drives a few recoders and the coefficient registers drive the
+      // partial-product rows.
+      wire [ K_W-1:0] k1_sum;
+      wire [ K_W-1:0] k1_carry;
+      wire [ K_W-1:0] k2_sum;
+      wire [ K_W-1:0] k2_carry;
+      wire [ K_W-1:0] k3_sum;
+      wire [ K_W-1:0] k3_carry;
 
-      reg [K_W-1:0] k1_s19;
-      reg [K_W-1:0] k2_s19;
-      reg [K_W-1:0] k3_s19;
+      tmo_cnv_mul #(
+          .X_W  (GX_W),
+          .Y_W  (C_W),
+          .OUT_W(K_W)
+      ) u_k1 (
+          .mul_x    (basis_sum_ext),
+          .mul_y    (coef_re),
+          .mul_sum  (k1_sum),
+          .mul_carry(k1_carry)
+      );
+
+      tmo_cnv_mul #(
+          .X_W  (B_W),
+          .Y_W  (G_W),
+          .OUT_W(K_W)
+      ) u_k2 (
+          .mul_x    (basis_re),
+          .mul_y    (coef_diff),
+          .mul_sum  (k2_sum),
+          .mul_carry(k2_carry)
+      );
+
+      tmo_cnv_mul #(
+          .X_W  (B_W),
+          .Y_W  (G_W),
+          .OUT_W(K_W)
+      ) u_k3 (
+          .mul_x    (basis_im),
+          .mul_y    (coef_sum),
+          .mul_sum  (k3_sum),
+          .mul_carry(k3_carry)
+      );
+
+      reg [K_W-1:0] k1_sum_s19;
+      reg [K_W-1:0] k1_carry_s19;
+      reg [K_W-1:0] k2_sum_s19;
+      reg [K_W-1:0] k2_carry_s19;
+      reg [K_W-1:0] k3_sum_s19;
+      reg [K_W-1:0] k3_carry_s19;
 
       always @(posedge clk) begin
-        k1_s19 <= k1_full[P_W-1:TMO_PDROP];
-        k2_s19 <= k2_full[P_W-1:TMO_PDROP];
-        k3_s19 <= k3_full[P_W-1:TMO_PDROP];
+        k1_sum_s19   <= k1_sum;
+        k1_carry_s19 <= k1_carry;
+        k2_sum_s19   <= k2_sum;
+        k2_carry_s19 <= k2_carry;
+        k3_sum_s19   <= k3_sum;
+        k3_carry_s19 <= k3_carry;
       end
 
-      // STAGE 20 RECOMBINATION
-      reg [R_W-1:0] re_s20;
-      reg [R_W-1:0] im_s20;
+      // ROWS OF THE TERM
+      // p_re = k1 - k3 takes the complements of both k3 rows. The ones and
+      // the product biases are added once for the lane, as a constant row.
+      assign rows_re[(4*term)*ACC_W+:ACC_W]   = {{PAD_W{1'b0}}, k1_sum_s19};
+      assign rows_re[(4*term+1)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, k1_carry_s19};
+      assign rows_re[(4*term+2)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, ~k3_sum_s19};
+      assign rows_re[(4*term+3)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, ~k3_carry_s19};
 
-      always @(posedge clk) begin
-        re_s20 <= {k1_s19[K_W-1], k1_s19} - {k3_s19[K_W-1], k3_s19};
-        im_s20 <= {k1_s19[K_W-1], k1_s19} + {k2_s19[K_W-1], k2_s19};
-      end
-
-      assign prod_re_s20[term*R_W+:R_W] = re_s20;
-      assign prod_im_s20[term*R_W+:R_W] = im_s20;
+      assign rows_im[(4*term)*ACC_W+:ACC_W]   = {{PAD_W{1'b0}}, k1_sum_s19};
+      assign rows_im[(4*term+1)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, k1_carry_s19};
+      assign rows_im[(4*term+2)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, k2_sum_s19};
+      assign rows_im[(4*term+3)*ACC_W+:ACC_W] = {{PAD_W{1'b0}}, k2_carry_s19};
     end
   endgenerate
 
-  // STAGES 21 TO 23
+  // STAGES 20 TO 22
   tmo_cnv_tree #(
-      .LEAVES(TERMS),
-      .IN_W  (R_W),
-      .OUT_W (SUM_W)
+      .ROWS  (ROWS),
+      .WIDTH (ACC_W),
+      .STAGES(TMO_SLICE_STAGES)
   ) u_tree_re (
-      .clk     (clk),
-      .cnv_leaf(prod_re_s20),
-      .cnv_sum (cnv_part_re_s23)
+      .clk      (clk),
+      .tree_rows(rows_re),
+      .tree_out (cnv_rows_re_s22)
   );
 
   tmo_cnv_tree #(
-      .LEAVES(TERMS),
-      .IN_W  (R_W),
-      .OUT_W (SUM_W)
+      .ROWS  (ROWS),
+      .WIDTH (ACC_W),
+      .STAGES(TMO_SLICE_STAGES)
   ) u_tree_im (
-      .clk     (clk),
-      .cnv_leaf(prod_im_s20),
-      .cnv_sum (cnv_part_im_s23)
+      .clk      (clk),
+      .tree_rows(rows_im),
+      .tree_out (cnv_rows_im_s22)
   );
 
 endmodule

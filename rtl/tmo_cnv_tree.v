@@ -1,93 +1,88 @@
-// Three registered adder levels that sum up to eight signed leaves exactly.
+// Registered carry-save reduction: up to three 3:2 levels a stage, down to two rows.
 module tmo_cnv_tree #(
-    parameter integer LEAVES = 8,
-    parameter integer IN_W   = 28,
-    parameter integer OUT_W  = 31
+    parameter integer ROWS   = 32,
+    parameter integer WIDTH  = 40,
+    parameter integer STAGES = 3
 ) (
-    input  wire                   clk,
-    input  wire [LEAVES*IN_W-1:0] cnv_leaf,
-    output wire [      OUT_W-1:0] cnv_sum
+    input  wire                  clk,
+    input  wire [ROWS*WIDTH-1:0] tree_rows,
+    output wire [   2*WIDTH-1:0] tree_out    // sum and carry rows, registered STAGES times
 );
 
-  // LEVEL SIZES
-  // A level grows by one bit until it reaches OUT_W, which the caller sets
-  // from the bound on the exact sum, so no level can wrap.
-  localparam integer W1 = (IN_W + 1 < OUT_W) ? IN_W + 1 : OUT_W;
-  localparam integer W2 = (IN_W + 2 < OUT_W) ? IN_W + 2 : OUT_W;
-  localparam integer N1 = (LEAVES + 1) / 2;
-  localparam integer N2 = (N1 + 1) / 2;
+  `include "tmo_defs.vh"
 
-  wire [N1*W1-1:0] level1;
-  wire [N2*W2-1:0] level2;
-  reg  [OUT_W-1:0] level3;
-
-  genvar node;
-
-  // FIRST LEVEL
-  generate
-    for (node = 0; node < N1; node = node + 1) begin : g_level1
-      wire [IN_W-1:0] left = cnv_leaf[2*node*IN_W+:IN_W];
-      wire [  W1-1:0] left_ext = {{(W1 - IN_W + 1) {left[IN_W-1]}}, left[IN_W-2:0]};
-      reg  [  W1-1:0] sum;
-
-      if (2 * node + 1 < LEAVES) begin : g_pair
-        wire [IN_W-1:0] right = cnv_leaf[(2*node+1)*IN_W+:IN_W];
-        wire [  W1-1:0] right_ext = {{(W1 - IN_W + 1) {right[IN_W-1]}}, right[IN_W-2:0]};
-        always @(posedge clk) begin
-          sum <= left_ext + right_ext;
-        end
-      end else begin : g_pass
-        always @(posedge clk) begin
-          sum <= left_ext;
-        end
+  // A level of n rows leaves 2 * (n / 3) + n % 3.
+  function integer level_rows;
+    input integer rows;
+    input integer level;
+    integer step;
+    begin
+      level_rows = rows;
+      for (step = 0; step < level; step = step + 1) begin
+        level_rows = 2 * (level_rows / 3) + level_rows % 3;
       end
-
-      assign level1[node*W1+:W1] = sum;
     end
-  endgenerate
+  endfunction
 
-  // SECOND LEVEL
-  generate
-    for (node = 0; node < N2; node = node + 1) begin : g_level2
-      wire [W1-1:0] left = level1[2*node*W1+:W1];
-      wire [W2-1:0] left_ext = {{(W2 - W1 + 1) {left[W1-1]}}, left[W1-2:0]};
-      reg  [W2-1:0] sum;
-
-      if (2 * node + 1 < N1) begin : g_pair
-        wire [W1-1:0] right = level1[(2*node+1)*W1+:W1];
-        wire [W2-1:0] right_ext = {{(W2 - W1 + 1) {right[W1-1]}}, right[W1-2:0]};
-        always @(posedge clk) begin
-          sum <= left_ext + right_ext;
-        end
-      end else begin : g_pass
-        always @(posedge clk) begin
-          sum <= left_ext;
-        end
+  function integer stage_base;
+    input integer rows;
+    input integer depth;
+    integer step;
+    begin
+      stage_base = 0;
+      for (step = 0; step < depth; step = step + 1) begin
+        stage_base = stage_base + level_rows(rows, TMO_CSA_LEVELS * step);
       end
-
-      assign level2[node*W2+:W2] = sum;
     end
-  endgenerate
+  endfunction
 
-  // THIRD LEVEL
+  localparam integer TOTAL = stage_base(ROWS, STAGES + 1);
+  localparam integer LAST = stage_base(ROWS, STAGES);
+  localparam integer LAST_ROWS = level_rows(ROWS, TMO_CSA_LEVELS * STAGES);
+
+  // Stage s reads its rows at stage_base(s) and writes its registers at
+  // stage_base(s + 1).
+  wire [TOTAL*WIDTH-1:0] row;
+
+  assign row[0+:ROWS*WIDTH] = tree_rows;
+
+  genvar stage;
   generate
-    if (N2 > 1) begin : g_level3_pair
-      wire [   W2-1:0] left = level2[0+:W2];
-      wire [   W2-1:0] right = level2[W2+:W2];
-      wire [OUT_W-1:0] left_ext = {{(OUT_W - W2 + 1) {left[W2-1]}}, left[W2-2:0]};
-      wire [OUT_W-1:0] right_ext = {{(OUT_W - W2 + 1) {right[W2-1]}}, right[W2-2:0]};
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      localparam integer IN_ROWS = level_rows(ROWS, TMO_CSA_LEVELS * stage);
+      localparam integer OUT_ROWS = level_rows(ROWS, TMO_CSA_LEVELS * (stage + 1));
+      localparam integer IN_BASE = stage_base(ROWS, stage);
+      localparam integer OUT_BASE = stage_base(ROWS, stage + 1);
+
+      wire [OUT_ROWS*WIDTH-1:0] reduced;
+      reg  [OUT_ROWS*WIDTH-1:0] reduced_q;
+
+      tmo_cnv_csa #(
+          .ROWS    (IN_ROWS),
+          .WIDTH   (WIDTH),
+          .LEVELS  (TMO_CSA_LEVELS),
+          .OUT_ROWS(OUT_ROWS)
+      ) u_csa (
+          .csa_rows(row[IN_BASE*WIDTH+:IN_ROWS*WIDTH]),
+          .csa_out (reduced)
+      );
+
       always @(posedge clk) begin
-        level3 <= left_ext + right_ext;
+        reduced_q <= reduced;
       end
-    end else begin : g_level3_pass
-      wire [   W2-1:0] left = level2[0+:W2];
-      wire [OUT_W-1:0] left_ext = {{(OUT_W - W2 + 1) {left[W2-1]}}, left[W2-2:0]};
-      always @(posedge clk) begin
-        level3 <= left_ext;
-      end
+
+      assign row[OUT_BASE*WIDTH+:OUT_ROWS*WIDTH] = reduced_q;
     end
   endgenerate
 
-  assign cnv_sum = level3;
+  // OUTPUT
+  // The caller sizes STAGES so that at most two rows are left.
+  generate
+    if (LAST_ROWS == 2) begin : g_two
+      assign tree_out = row[LAST*WIDTH+:2*WIDTH];
+    end else begin : g_one
+      assign tree_out = {{WIDTH{1'b0}}, row[LAST*WIDTH+:WIDTH]};
+    end
+  endgenerate
 
 endmodule

@@ -9,6 +9,8 @@ tmo_bfg_term.v
 tmo_bfg_hist.v
 tmo_bfg_lane.v
 tmo_bfg.v
+tmo_cnv_csa.v
+tmo_cnv_mul.v
 tmo_cnv_tree.v
 tmo_cnv_slice.v
 tmo_cnv_rd.v

@@ -1,4 +1,4 @@
-// Bound checks of the coefficient banks, lane coefficient registers and read ports.
+// Bound checks of the coefficient banks, lane coefficient registers, read ports and the 40-bit sum.
 module tmo_cnv_chk #(
     parameter integer CROSS_EN = 1,
     parameter integer TERMS    = (CROSS_EN != 0) ? 47 : 35
@@ -30,8 +30,14 @@ module tmo_cnv_chk #(
     input logic [2*TERMS*18-1:0] bank_im_q,
     input logic [2*TERMS*19-1:0] bank_sum_q,
     input logic [2*TERMS*19-1:0] bank_diff_q,
-    input logic [2*TERMS*56-1:0] coef_s18
+    input logic [2*TERMS*56-1:0] coef_s18,
+    // datapath
+    input logic [     2*47*55-1:0] bfg_terms_s18,
+    input logic [            63:0] bfg_data_s18,
+    input logic [         4*40-1:0] acc_s26          // {im, re} of each lane
 );
+
+  `include "tmo_defs.vh"
 
   localparam integer SLOT_W = 56;
   localparam integer BANK_W = TERMS * SLOT_W;
@@ -182,6 +188,88 @@ module tmo_cnv_chk #(
   ))
   else $error("saturation flagged on an empty beat");
 
+  // EXACT SUM
+  // The resolved sum of stage 26 must equal, modulo 2^40, the exact sum of
+  // the identity and the products of the stage-18 operands, whatever they
+  // hold. Where every basis sum and stored coefficient sum is consistent,
+  // the exact sum must also lie in S40, so the modulo never wraps it.
+  localparam int SUM_LAT = 8;  // stage 18 to stage 26
+  localparam longint ACC_MAX = longint'(1) << (TMO_ACC_W - 1);
+
+  function automatic longint floor4(input longint value);
+    return value >>> TMO_PDROP;
+  endfunction
+
+  longint exact_s18[2][2];
+  logic   consistent_s18;
+
+  always_comb begin
+    consistent_s18 = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      longint sum_re;
+      longint sum_im;
+      sum_re = longint'(signed'(bfg_data_s18[lane*32+:16])) <<< TMO_ID_SHL;
+      sum_im = longint'(signed'(bfg_data_s18[lane*32+16+:16])) <<< TMO_ID_SHL;
+      for (int t = 0; t < TERMS; t++) begin
+        logic [54:0] slot_b;
+        logic [55:0] slot_c;
+        longint a, b, g, c, diff, csum, k1, k2, k3;
+        slot_b = bfg_terms_s18[(lane*47+t)*55+:55];
+        slot_c = coef_s18[(lane*TERMS+t)*56+:56];
+        a = longint'(signed'(slot_b[0+:18]));
+        b = longint'(signed'(slot_b[18+:18]));
+        g = longint'(signed'(slot_b[36+:19]));
+        c = longint'(signed'(slot_c[0+:18]));
+        diff = longint'(signed'(slot_c[18+:19]));
+        csum = longint'(signed'(slot_c[37+:19]));
+        k1 = floor4(c * g);
+        k2 = floor4(a * diff);
+        k3 = floor4(b * csum);
+        sum_re += k1 - k3;
+        sum_im += k1 + k2;
+        if (g != a + b || csum - c != diff + c) consistent_s18 = 1'b0;
+      end
+      exact_s18[lane][0] = sum_re;
+      exact_s18[lane][1] = sum_im;
+    end
+  end
+
+  longint exact_pipe[SUM_LAT][2][2];
+  logic [SUM_LAT-1:0] consistent_pipe;
+  logic [SUM_LAT-1:0] known_pipe;
+
+  always_ff @(posedge clk) begin
+    exact_pipe[0] <= exact_s18;
+    consistent_pipe[0] <= consistent_s18;
+    known_pipe[0] <= !$isunknown({bfg_terms_s18, bfg_data_s18, coef_s18});
+    for (int s = 1; s < SUM_LAT; s++) begin
+      exact_pipe[s] <= exact_pipe[s-1];
+      consistent_pipe[s] <= consistent_pipe[s-1];
+      known_pipe[s] <= known_pipe[s-1];
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_sum_lane
+    for (genvar part = 0; part < 2; part++) begin : g_sum_part
+      longint exact_s26;
+      logic [TMO_ACC_W-1:0] acc;
+      assign exact_s26 = exact_pipe[SUM_LAT-1][lane][part];
+      assign acc = acc_s26[(2*lane+part)*TMO_ACC_W+:TMO_ACC_W];
+
+      a_sum_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cycles >= SUM_LAT + 1 && known_pipe[SUM_LAT-1] |->
+          acc == exact_s26[TMO_ACC_W-1:0])
+      else $error("lane %0d part %0d: sum %h, exact sum %0d", lane, part, acc, exact_s26);
+
+      a_sum_fits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cycles >= SUM_LAT + 1 && known_pipe[SUM_LAT-1] && consistent_pipe[SUM_LAT-1] |->
+          -ACC_MAX <= exact_s26 && exact_s26 < ACC_MAX)
+      else $error("lane %0d part %0d: exact sum %0d leaves S40", lane, part, exact_s26);
+    end
+  end
+
 endmodule
 
 bind tmo_cnv tmo_cnv_chk #(
@@ -212,20 +300,29 @@ bind tmo_cnv tmo_cnv_chk #(
     .bank_im_q       (u_bank.bank_im_q),
     .bank_sum_q      (u_bank.bank_sum_q),
     .bank_diff_q     (u_bank.bank_diff_q),
-    .coef_s18        (coef_s18)
+    .coef_s18        (coef_s18),
+    .bfg_terms_s18   (bfg_terms_s18),
+    .bfg_data_s18    (bfg_data_s18),
+    .acc_s26         ({
+        g_lane[1].g_part[1].acc,
+        g_lane[1].g_part[0].acc,
+        g_lane[0].g_part[1].acc,
+        g_lane[0].g_part[0].acc
+    })
 );
 
-// PRODUCT RANGE
+// PRODUCT ROWS AND RANGE
 module tmo_cnv_slice_chk #(
     parameter integer TERMS   = 8,
     parameter integer SLOT_W  = 55,
-    parameter integer CSLOT_W = 56
+    parameter integer CSLOT_W = 56,
+    parameter integer ACC_W   = 40
 ) (
-    input logic                     clk,
-    input logic [ TERMS*SLOT_W-1:0] bfg_terms_s18,
-    input logic [TERMS*CSLOT_W-1:0] cnv_coef_s18,
-    input logic [     TERMS*28-1:0] prod_re_s20,
-    input logic [     TERMS*28-1:0] prod_im_s20
+    input logic                       clk,
+    input logic [   TERMS*SLOT_W-1:0] bfg_terms_s18,
+    input logic [  TERMS*CSLOT_W-1:0] cnv_coef_s18,
+    input logic [4*TERMS*ACC_W-1:0] rows_re,
+    input logic [4*TERMS*ACC_W-1:0] rows_im
 );
 
   `include "tmo_defs.vh"
@@ -233,19 +330,25 @@ module tmo_cnv_slice_chk #(
   localparam int B_W = TMO_BASIS_W;
   localparam int G_W = TMO_GSUM_W;
   localparam int C_W = TMO_COEF_W;
-  localparam int R_W = TMO_RECOMB_W;
+  localparam int K_W = TMO_PTRUNC_W;
 
-  // Both parts of c*a - b*d and c*b + a*d are at most 2^34 in magnitude, so
-  // after the drop a product lies within 2^25. The 32-bit tree relies on it.
+  // Both parts of c*a - b*d and c*b + a*d are at most 2^35 in magnitude, so
+  // p_re and p_im after the drop lie within 2^33. The S40 sum relies on it.
   localparam longint BOUND = longint'(1) << (TMO_PROD_W - 2 - TMO_PDROP);
+
+  // The two rows of each product add up to the product plus the bias of its
+  // recoding, shifted down by two. The constant row of tmo_cnv takes the
+  // biases off again.
+  localparam longint BIAS_K1 = ((longint'(1) << TMO_GSUM_X_W) - 1) / 3 * (longint'(1) << C_W);
+  localparam longint BIAS_K23 = ((longint'(1) << B_W) - 1) / 3 * (longint'(1) << G_W);
 
   // The bound holds only for a slot whose stored sums match its parts and a
   // basis whose sum matches its components. A stored sum trails its part by
   // one clock after a write, which the bank lock keeps away from the active
-  // bank. The check is carried in flops, since $past of this comb logic
+  // bank. The checks are carried in flops, since $past of this comb logic
   // gave misaligned values in Verilator.
   // A run from a random state starts with random stage registers, so the
-  // check waits until two clocks of real slots have passed.
+  // checks wait until two clocks of real slots have passed.
   bit [1:0] warm = 2'd0;
 
   always_ff @(posedge clk) begin
@@ -253,42 +356,79 @@ module tmo_cnv_slice_chk #(
   end
 
   for (genvar term = 0; term < TERMS; term++) begin : g_term
-    logic signed [B_W-1:0] basis_re;
-    logic signed [B_W-1:0] basis_im;
-    logic signed [G_W-1:0] basis_sum;
-    logic signed [C_W-1:0] coef_re;
-    logic signed [G_W-1:0] coef_diff;
-    logic signed [G_W-1:0] coef_sum;
-    logic                  slot_ok_s18;
-    logic                  slot_ok_s19;
-    logic                  slot_ok_s20;
-    logic signed [R_W-1:0] re_s20;
-    logic signed [R_W-1:0] im_s20;
-    logic                  in_range_s20;
+    longint a, b, g, c, diff, csum;
+    logic   slot_ok_s18;
+    logic   known_s18;
+    longint rows_k1_s18;
+    longint rows_k2_s18;
+    longint rows_k3_s18;
+    longint p_re_s18;
+    longint p_im_s18;
+    logic   slot_ok_s19;
+    logic   known_s19;
+    longint rows_k1_s19;
+    longint rows_k2_s19;
+    longint rows_k3_s19;
+    longint p_re_s19;
+    longint p_im_s19;
+    longint seen_k1;
+    longint seen_k2;
+    longint seen_k3;
+    logic [K_W-1:0] k3_sum_row;
+    logic [K_W-1:0] k3_carry_row;
+    logic   in_range_s19;
+    logic   rows_ok_s19;
 
     always_comb begin
-      basis_re = bfg_terms_s18[term*SLOT_W+:B_W];
-      basis_im = bfg_terms_s18[term*SLOT_W+B_W+:B_W];
-      basis_sum = bfg_terms_s18[term*SLOT_W+2*B_W+:G_W];
-      coef_re = cnv_coef_s18[term*CSLOT_W+:C_W];
-      coef_diff = cnv_coef_s18[term*CSLOT_W+C_W+:G_W];
-      coef_sum = cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W];
-      slot_ok_s18 = (G_W'(basis_re) + G_W'(basis_im) == basis_sum) &&
-          (coef_sum - G_W'(coef_re) == coef_diff + G_W'(coef_re));
-      re_s20 = prod_re_s20[term*R_W+:R_W];
-      im_s20 = prod_im_s20[term*R_W+:R_W];
-      in_range_s20 = -BOUND <= longint'(re_s20) && longint'(re_s20) <= BOUND &&
-          -BOUND <= longint'(im_s20) && longint'(im_s20) <= BOUND;
+      a = longint'(signed'(bfg_terms_s18[term*SLOT_W+:B_W]));
+      b = longint'(signed'(bfg_terms_s18[term*SLOT_W+B_W+:B_W]));
+      g = longint'(signed'(bfg_terms_s18[term*SLOT_W+2*B_W+:G_W]));
+      c = longint'(signed'(cnv_coef_s18[term*CSLOT_W+:C_W]));
+      diff = longint'(signed'(cnv_coef_s18[term*CSLOT_W+C_W+:G_W]));
+      csum = longint'(signed'(cnv_coef_s18[term*CSLOT_W+C_W+G_W+:G_W]));
+      slot_ok_s18 = g == a + b && csum - c == diff + c;
+      known_s18 = !$isunknown(
+          {bfg_terms_s18[term*SLOT_W+:SLOT_W], cnv_coef_s18[term*CSLOT_W+:CSLOT_W]}
+      );
+      rows_k1_s18 = (c * g + BIAS_K1) >>> TMO_PDROP;
+      rows_k2_s18 = (a * diff + BIAS_K23) >>> TMO_PDROP;
+      rows_k3_s18 = (b * csum + BIAS_K23) >>> TMO_PDROP;
+      p_re_s18 = ((c * g) >>> TMO_PDROP) - ((b * csum) >>> TMO_PDROP);
+      p_im_s18 = ((c * g) >>> TMO_PDROP) + ((a * diff) >>> TMO_PDROP);
     end
 
     always_ff @(posedge clk) begin
       slot_ok_s19 <= slot_ok_s18;
-      slot_ok_s20 <= slot_ok_s19;
+      known_s19   <= known_s18;
+      rows_k1_s19 <= rows_k1_s18;
+      rows_k2_s19 <= rows_k2_s18;
+      rows_k3_s19 <= rows_k3_s18;
+      p_re_s19    <= p_re_s18;
+      p_im_s19    <= p_im_s18;
     end
 
+    // The k3 rows enter the real part as complements.
+    always_comb begin
+      seen_k1 = longint'(rows_im[(4*term)*ACC_W+:K_W]) + longint'(rows_im[(4*term+1)*ACC_W+:K_W]);
+      seen_k2 = longint'(rows_im[(4*term+2)*ACC_W+:K_W]) +
+          longint'(rows_im[(4*term+3)*ACC_W+:K_W]);
+      k3_sum_row = ~rows_re[(4*term+2)*ACC_W+:K_W];
+      k3_carry_row = ~rows_re[(4*term+3)*ACC_W+:K_W];
+      seen_k3 = longint'(k3_sum_row) + longint'(k3_carry_row);
+      rows_ok_s19 = seen_k1 == rows_k1_s19 && seen_k2 == rows_k2_s19 && seen_k3 == rows_k3_s19 &&
+          rows_re[(4*term)*ACC_W+:2*ACC_W] == rows_im[(4*term)*ACC_W+:2*ACC_W];
+      in_range_s19 = -BOUND <= p_re_s19 && p_re_s19 <= BOUND &&
+          -BOUND <= p_im_s19 && p_im_s19 <= BOUND;
+    end
+
+    a_product_rows :
+    assert property (@(posedge clk) warm == 2'd3 && known_s19 === 1'b1 |-> rows_ok_s19)
+    else $error("term %0d product rows (%0d, %0d, %0d) differ from (%0d, %0d, %0d)", term,
+                seen_k1, seen_k2, seen_k3, rows_k1_s19, rows_k2_s19, rows_k3_s19);
+
     a_product_range :
-    assert property (@(posedge clk) warm == 2'd3 && slot_ok_s20 === 1'b1 |-> in_range_s20)
-    else $error("term %0d product (%0d, %0d) is out of range", term, re_s20, im_s20);
+    assert property (@(posedge clk) warm == 2'd3 && slot_ok_s19 === 1'b1 |-> in_range_s19)
+    else $error("term %0d product (%0d, %0d) is out of range", term, p_re_s19, p_im_s19);
   end
 
 endmodule
@@ -296,11 +436,12 @@ endmodule
 bind tmo_cnv_slice tmo_cnv_slice_chk #(
     .TERMS  (TERMS),
     .SLOT_W (SLOT_W),
-    .CSLOT_W(CSLOT_W)
+    .CSLOT_W(CSLOT_W),
+    .ACC_W  (ACC_W)
 ) u_slice_chk (
     .clk          (clk),
     .bfg_terms_s18(bfg_terms_s18),
     .cnv_coef_s18 (cnv_coef_s18),
-    .prod_re_s20  (prod_re_s20),
-    .prod_im_s20  (prod_im_s20)
+    .rows_re      (rows_re),
+    .rows_im      (rows_im)
 );

@@ -20,8 +20,10 @@ localparam integer TMO_ST_SHIFT     = 16;
 localparam integer TMO_ST_BMUL      = 17;
 localparam integer TMO_ST_BSAT      = 18;
 localparam integer TMO_ST_CMUL      = 19;
-localparam integer TMO_ST_RECOMB    = 20;
-localparam integer TMO_ST_TREE0     = 21;
+localparam integer TMO_ST_CSA0      = 20;   // first carry-save stage of a slice
+localparam integer TMO_ST_XSLICE    = 23;   // first carry-save stage across slices
+localparam integer TMO_ST_CPA_LO    = 25;
+localparam integer TMO_ST_CPA_HI    = 26;
 localparam integer TMO_ST_ROUND     = 27;
 localparam integer TMO_ST_SEL       = 28;
 localparam integer TMO_ST_GMUL      = 29;
@@ -66,14 +68,18 @@ localparam integer TMO_COEF_FRAC    = 16;
 localparam integer TMO_COEF_ADDR_W  = 6;
 localparam integer TMO_CSLOT_W      = TMO_COEF_W + TMO_GSUM_W * 2;  // {c+d, d-c, c}
 localparam integer TMO_PROD_W       = 37;   // 18 x 19 signed
-localparam integer TMO_PDROP        = 10;   // LSBs dropped from each product
-localparam integer TMO_PTRUNC_W     = 27;   // product after the drop
-localparam integer TMO_RECOMB_W     = 28;
-localparam integer TMO_ACC_W        = 32;
-localparam integer TMO_ID_SHL       = 8;    // identity term = x << 8
+localparam integer TMO_PDROP        = 2;    // LSBs dropped from each product
+localparam integer TMO_PTRUNC_W     = 35;   // product after the drop
+localparam integer TMO_GSUM_X_W     = 20;   // a+b sign-extended for radix-4 recoding
+localparam integer TMO_ACC_W        = 40;
+localparam integer TMO_ACC_LO_W     = 20;   // lower half of the final add
+localparam integer TMO_ID_SHL       = 16;   // identity term = x << 16
 localparam integer TMO_SLICE_TERMS  = 8;
 localparam integer TMO_SLICES_MAX   = 6;
-localparam integer TMO_ACC_SHR      = 9;    // round to LSB = two input LSBs
+localparam integer TMO_CSA_LEVELS   = 3;    // 3:2 compressor levels a stage
+localparam integer TMO_SLICE_STAGES = 3;    // stages 20 to 22
+localparam integer TMO_XSLICE_STAGES = 2;   // stages 23 and 24
+localparam integer TMO_ACC_SHR      = 17;   // round to LSB = two input LSBs
 
 // OUTPUT
 localparam integer TMO_WIDE_OUT_W   = 17;   // input scale, after bypass select
