@@ -46,11 +46,18 @@ module tmo_cnv_bank #(
   // WRITE DECODE
   // A write to a locked bank, or to a term that is not built, enables no
   // entry and is lost. When both ports hit one entry in a clock the engine
-  // value is kept.
+  // value is kept. The address is decoded in two halves of three bits and
+  // the bank select joins the upper half, so that no port bit drives more
+  // than a few gates of the 94 enables.
+  localparam integer GROUP_W = 3;
+  localparam integer GROUPS = 1 << GROUP_W;
+
   wire [BANKS-1:0] host_bank_sel = {csr_cf_bank, ~csr_cf_bank} & ~in_bank_lock & {BANKS{csr_cf_we}};
   wire [BANKS-1:0] eng_bank_sel = {eng_cf_bank, ~eng_cf_bank} & ~in_bank_lock & {BANKS{eng_cf_we}};
-  wire [TERMS-1:0] host_term_sel;
-  wire [TERMS-1:0] eng_term_sel;
+  wire [GROUPS-1:0] host_high = {{(GROUPS - 1) {1'b0}}, 1'b1} << csr_cf_addr[2*GROUP_W-1:GROUP_W];
+  wire [GROUPS-1:0] host_low = {{(GROUPS - 1) {1'b0}}, 1'b1} << csr_cf_addr[GROUP_W-1:0];
+  wire [GROUPS-1:0] eng_high = {{(GROUPS - 1) {1'b0}}, 1'b1} << eng_cf_addr[2*GROUP_W-1:GROUP_W];
+  wire [GROUPS-1:0] eng_low = {{(GROUPS - 1) {1'b0}}, 1'b1} << eng_cf_addr[GROUP_W-1:0];
   wire [ENTRIES-1:0] eng_hit;
   wire [ENTRIES-1:0] re_we;
   wire [ENTRIES-1:0] im_we;
@@ -59,21 +66,27 @@ module tmo_cnv_bank #(
   genvar term;
   genvar lane;
   genvar index;
+  genvar group;
 
   generate
-    for (term = 0; term < TERMS; term = term + 1) begin : g_term_sel
-      localparam [5:0] TERM_ADDR = term;
-      assign host_term_sel[term] = (csr_cf_addr == TERM_ADDR);
-      assign eng_term_sel[term]  = (eng_cf_addr == TERM_ADDR);
-    end
-
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_we
+      wire [GROUPS-1:0] host_re_group;
+      wire [GROUPS-1:0] host_im_group;
+      wire [GROUPS-1:0] eng_group;
+
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        assign host_re_group[group] = host_bank_sel[bank] & host_high[group] & ~csr_cf_im;
+        assign host_im_group[group] = host_bank_sel[bank] & host_high[group] & csr_cf_im;
+        assign eng_group[group]     = eng_bank_sel[bank] & eng_high[group];
+      end
+
       for (term = 0; term < TERMS; term = term + 1) begin : g_term_we
         localparam integer ENTRY = bank * TERMS + term;
-        wire host_hit = host_bank_sel[bank] & host_term_sel[term];
-        assign eng_hit[ENTRY] = eng_bank_sel[bank] & eng_term_sel[term];
-        assign re_we[ENTRY]   = eng_hit[ENTRY] | (host_hit & ~csr_cf_im);
-        assign im_we[ENTRY]   = eng_hit[ENTRY] | (host_hit & csr_cf_im);
+        localparam integer HIGH = term / GROUPS;
+        localparam integer LOW = term % GROUPS;
+        assign eng_hit[ENTRY] = eng_group[HIGH] & eng_low[LOW];
+        assign re_we[ENTRY]   = eng_hit[ENTRY] | (host_re_group[HIGH] & host_low[LOW]);
+        assign im_we[ENTRY]   = eng_hit[ENTRY] | (host_im_group[HIGH] & host_low[LOW]);
       end
     end
   endgenerate
