@@ -11,35 +11,49 @@ module tmo_bfg_term (
   localparam integer OPND_W = TMO_POW_W + 1;  // U18 with a sign bit
   localparam integer PROD_W = TMO_SAMPLE_W + TMO_POW_W;  // S16 x U18 fits S34
   localparam integer KEEP_W = PROD_W - TMO_BSHR;
-  localparam integer DATA_EXT = OPND_W - TMO_SAMPLE_W;
 
   // STAGE 16 OPERAND COPIES
-  // Every term registers its own operands, so that no register drives the
-  // multipliers of several terms. The copies are equal to each other and to
-  // the lane's own stage-16 registers, and keep stops synthesis from joining
-  // them back into one register of high fan-out.
+  // Every term registers its own operands, and each product its own copy of
+  // the power, so that no register drives the multipliers of several
+  // products. The copies are equal to each other and to the lane's own
+  // stage-16 registers, and keep stops synthesis from joining them back into
+  // one register of high fan-out.
   reg [TMO_CPLX_W-1:0] data_s16;
-  reg [ TMO_POW_W-1:0] pow_s16;
+  reg [ TMO_POW_W-1:0] pow_re_s16;
+  reg [ TMO_POW_W-1:0] pow_im_s16;
 
   (* keep *)
   always @(posedge clk) begin
-    data_s16 <= term_data_s15;
-    pow_s16  <= term_pow_s15;
+    data_s16   <= term_data_s15;
+    pow_re_s16 <= term_pow_s15;
+    pow_im_s16 <= term_pow_s15;
   end
-
-  wire [TMO_SAMPLE_W-1:0] data_re = data_s16[TMO_SAMPLE_W-1:0];
-  wire [TMO_SAMPLE_W-1:0] data_im = data_s16[TMO_CPLX_W-1:TMO_SAMPLE_W];
-
-  wire signed [OPND_W-1:0] data_re_opnd = $signed({{DATA_EXT{data_re[TMO_SAMPLE_W-1]}}, data_re});
-  wire signed [OPND_W-1:0] data_im_opnd = $signed({{DATA_EXT{data_im[TMO_SAMPLE_W-1]}}, data_im});
-  wire signed [OPND_W-1:0] pow_opnd = $signed({1'b0, pow_s16});
 
   // STAGE 17: BASIS MULTIPLY
   // Only bits PROD_W-1 down to TMO_BSHR are kept, so the rest go unread.
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [2*OPND_W-1:0] prod_re = data_re_opnd * pow_opnd;
-  wire signed [2*OPND_W-1:0] prod_im = data_im_opnd * pow_opnd;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [PROD_W-1:0] prod_re;
+  wire [PROD_W-1:0] prod_im;
+  wire unused_low = ^{prod_re[TMO_BSHR-1:0], prod_im[TMO_BSHR-1:0]};
+
+  tmo_bfg_mul #(
+      .X_W  (TMO_SAMPLE_W),
+      .Y_W  (OPND_W),
+      .OUT_W(PROD_W)
+  ) u_mul_re (
+      .mul_x   (data_s16[TMO_SAMPLE_W-1:0]),
+      .mul_y   ({1'b0, pow_re_s16}),
+      .mul_prod(prod_re)
+  );
+
+  tmo_bfg_mul #(
+      .X_W  (TMO_SAMPLE_W),
+      .Y_W  (OPND_W),
+      .OUT_W(PROD_W)
+  ) u_mul_im (
+      .mul_x   (data_s16[TMO_CPLX_W-1:TMO_SAMPLE_W]),
+      .mul_y   ({1'b0, pow_im_s16}),
+      .mul_prod(prod_im)
+  );
 
   reg [KEEP_W-1:0] basis_re_s17;
   reg [KEEP_W-1:0] basis_im_s17;
