@@ -35,7 +35,7 @@ VERILATOR_TARGETS := $(addprefix lint-verilator-,$(BUILDS))
 SLANG_TARGETS     := $(addprefix lint-slang-,$(BUILDS))
 ELAB_TARGETS      := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint lint-verilator lint-slang lint-verible format-check test elab synth \
+.PHONY: help lint lint-verilator lint-slang lint-verible format-check test elab synth synth-unit \
   mutants check-tools clean $(VERILATOR_TARGETS) $(SLANG_TARGETS) $(ELAB_TARGETS)
 
 help:
@@ -43,6 +43,7 @@ help:
 	@echo "make test          every test target: $(or $(strip $(TEST_TARGETS)),none defined)"
 	@echo "make elab          synthesis lint of every build: no latch, loop, undriven or multiply driven net"
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
+	@echo "make synth-unit    synthesis of SYNTH_UNIT ($(SYNTH_UNIT)) on its own, into build/synth/unit_<name>"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
 	@echo "make mutant_tb_T   one test T of the top-level testbench in the simulator, for a mutant row"
@@ -125,6 +126,16 @@ synth:
 	@{ echo; echo "per unit, from a second build with the units kept apart ($(SYNTH_DIR)/units):"; \
 	  sed -n -E '/^(cells|area) /p; /^module/,/^$$/p' $(SYNTH_DIR)/units/summary.txt; } \
 	  | tee -a $(SYNTH_DIR)/summary.txt
+
+# One unit as the top, against the same constraints. Its ports then get the
+# port budgets of the SDC, a third of the period on each side, although in
+# the design most of them meet registers of the neighbouring units.
+SYNTH_UNIT                ?= tmo_cnv
+SYNTH_UNIT_PARAMS_tmo_cnv := CROSS_EN=1
+SYNTH_UNIT_PARAMS_tmo_bfg := LANES=2 CROSS_EN=1
+
+synth-unit:
+	@$(call tmo_synth,$(RTL_FILELIST),$(SYNTH_UNIT),$(SYNTH_UNIT_PARAMS_$(SYNTH_UNIT)),$(SYNTH_DIR)/unit_$(SYNTH_UNIT),)
 
 # MUTANTS
 # Half the cores, because each simulator run takes two threads.
