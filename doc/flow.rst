@@ -18,6 +18,7 @@ Target              What it runs
 ``test``            every target in ``TEST_TARGETS``, in parallel
 ``elab``            synthesis lint of each build
 ``synth``           synthesis of the full build at the slow corner
+``synth-unit``      synthesis of one unit on its own (``SYNTH_UNIT``)
 ``nmse``            NMSE of the datapath against the double-precision model
 ``mutants``         the mutants of the units in ``MUTANT_UNITS``
 ``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
@@ -94,6 +95,127 @@ written reason in the SDC:
 * the synchronized reset net is ideal in synthesis, because it stays
   unbuffered until placement. Its recovery checks are timed after layout,
   where ``TMO_RESET_TIMED`` is set in the environment.
+
+``make synth-unit SYNTH_UNIT=tmo_cnv`` (or ``tmo_bfg``) synthesizes one unit
+as the top against the same constraints, into ``build/synth/unit_<name>/``.
+Its ports then get the port budgets above, although in the design most of
+them meet registers of the neighbouring units, so it is the stricter test of
+the unit's own paths.
+
+Timing
+~~~~~~
+
+``summary.txt`` gives two slacks. The unrepaired slack is timed with ideal
+clocks and wires by fan-out alone, before synthesis adds any buffer, so a
+register that drives many pins shows its whole load. The estimate after
+layout counts wires, the clock tree and the buffers that layout will add.
+The targets are the requirements' figures: the full build must show no
+negative unrepaired slack at the slow corner and 2,034 ps, and tmo_cnv and
+tmo_bfg synthesized alone must meet 2,034 ps. No timing exception and no
+longer period is used to get there.
+
+The paths were mended in the RTL:
+
+* tmo_bfg: every basis term registers its own sample and power at stage 16,
+  and each of its two products its own copy of the power. The copies are
+  equal, so their registers carry the ``keep`` attribute, without which
+  synthesis joins them back into one register. The stage-17 products are
+  radix-4 Booth products that recode the sample (``tmo_bfg_mul``), so the
+  sample's bits drive a few recoders and not every partial-product row.
+* tmo_cnv: the stage-19 products are Booth products that recode the basis
+  and stop at two carry-save rows, with no carry-propagate add
+  (``tmo_cnv_mul``). The rows go straight into the carry-save tree, and the
+  only carry-propagate adds are the two 20-bit halves of stages 25 and 26
+  and the increment of stage 27.
+* tmo_cnv: the coefficient write address is decoded in two halves of three
+  bits, so that no port bit drives the 94 write enables directly.
+
+The figures before the change come from the tree as it stood before these
+changes, with the same make targets (``synth-unit`` added to that tree).
+
+============================ ========== ========== ========= ========= ==========
+Run                          Unrepaired Estimate   Cells     Registers Area (um2)
+============================ ========== ========== ========= ========= ==========
+full build, before           -322.1 ps  +12 ps     636,317   103,153   110,076
+full build, after            -212.7 ps  +47 ps     736,044   121,206   126,011
+tmo_cnv alone, before        -352.9 ps  -207 ps    270,158   31,472    39,934
+tmo_cnv alone, after         +95.1 ps   +156 ps    327,633   46,440    50,227
+tmo_bfg alone, before        -175.3 ps  +24 ps     59,534    8,239     8,948
+tmo_bfg alone, after         -219.8 ps  -3 ps      81,174    10,379    11,390
+============================ ========== ========== ========= ========= ==========
+
+The full-build rows come from ``make synth`` and the unit rows from ``make
+synth-unit``. tmo_cnv alone now meets 2,034 ps on both figures, and one
+term slice (``make synth-unit SYNTH_UNIT=tmo_cnv_slice``, eight terms) is
+23,875 cells with +149.2 ps unrepaired. The full build and tmo_bfg alone
+still miss. The carry-save rows cost area: with the units kept apart
+(``make synth``), tmo_cnv went from 38,529 to 50,204 um2 and from 31,449 to
+46,386 registers, and tmo_bfg from 9,032 to 11,427 um2.
+
+The ten worst paths of the full build, from ``build/synth/timing.rpt``, are
+listed below.
+
+Before:
+
+====== ======= ==================================================================
+Slack  Unit    Path (start to end)
+====== ======= ==================================================================
+-322.1 tmo_bfg lane 0, cross term k=3 l=-1: ``cross_data_s16[31]`` to
+               ``basis_im_s17[15]``
+-312.1 tmo_bfg the same term, to ``basis_im_s17[16]``
+-302.3 tmo_bfg lane 0, cross term k=1 l=+1: ``cross_data_s16[17]`` to
+               ``basis_im_s17[16]``
+-296.0 tmo_bfg lane 0, cross term k=2 l=-1: ``cross_data_s16[17]`` to
+               ``basis_im_s17[16]``
+-275.4 tmo_bfg lane 0, cross term k=1 l=+2: ``cross_data_s16[17]`` to
+               ``basis_im_s17[15]``
+-270.0 tmo_bfg lane 0, cross term k=2 l=-2: ``cross_data_s16[17]`` to
+               ``basis_im_s17[16]``
+-269.9 tmo_bfg lane 0, cross term k=1 l=+2: ``cross_data_s16[17]`` to
+               ``basis_im_s17[16]``
+-262.9 tmo_bfg lane 0, tap-0 term k=3: tmo_out's ``data_pipe[897]``, which
+               synthesis joined with the equal sample delay of tmo_bfg, to
+               ``basis_re_s17[16]``
+-260.4 tmo_bfg lane 0, cross term k=2 l=+1: ``cross_data_s16[31]`` to
+               ``basis_im_s17[16]``
+-255.2 tmo_bfg lane 0, cross term k=3 l=+1: ``cross_data_s16[31]`` to
+               ``basis_im_s17[15]``
+====== ======= ==================================================================
+
+After:
+
+====== ======= ==================================================================
+Slack  Unit    Path (start to end)
+====== ======= ==================================================================
+-212.7 tmo_aln Farrow tap 4: ``h[8]`` to ``prod_im_c4[32]``
+-197.6 tmo_bfg lane 0, power tree: ``pow2_s13[21]`` to ``pow3_s14[33]``
+-193.3 tmo_aln Farrow tap 6: ``h[2]`` to ``prod_im_c4[32]``
+-186.0 tmo_aln correlator group 2: Farrow ``ref_pipe[169]`` to ``ir_c9[34]``
+-179.0 tmo_aln Farrow tap 3: ``h[0]`` to ``prod_im_c4[32]``
+-178.2 tmo_bfg lane 1, power tree: ``pow2_s13[21]`` to ``pow3_s14[32]``
+-174.9 tmo_aln Farrow tap 0: ``h[8]`` to ``prod_im_c4[32]``
+-174.6 tmo_bfg lane 1, power tree: ``pow2_s13[21]`` to ``pow3_s14[33]``
+-172.1 tmo_aln correlator group 2: Farrow ``ref_pipe[169]`` to ``ir_c9[35]``
+-171.3 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[34]``
+====== ======= ==================================================================
+
+Before the change the latest path by the estimate was the stage-19
+multiply from tmo_bfg's ``basis_re_s18`` into tmo_cnv's ``k2_s19``. No path
+of tmo_cnv is among the twenty worst after it. The remaining misses are the
+tmo_bfg power-tree products of stages 14 and 15, whose stage-13 power word
+is an operand of two products, and paths in tmo_aln, tmo_lms (its
+multiplier array and the one-lane tmo_bfg of its core) and the tmo_out gain
+multiply, which lie outside tmo_cnv and tmo_bfg. Alone, tmo_bfg misses on
+the same power-tree products (-219.8 ps), on a cross-term basis product
+(-167.7 ps), whose final add synthesis builds as a partly rippled chain,
+and on the stage-12 CORDIC gain multiply (-145.0 ps). Synthesis sizes its
+adders for the estimate after layout, so a path that the estimate calls met
+can still show a negative unrepaired slack.
+
+Two rounds of changes were made, as planned. The first (the copies of the
+basis operands, the carry-save tmo_cnv and the split write decode) gave
+-313.5 ps unrepaired and -60 ps by the estimate on the full build, and the
+second (the Booth basis products) gave the figures above.
 
 Mutants
 -------
