@@ -101,6 +101,38 @@ module tmo_bfg_lane_chk (
 
 endmodule
 
+// BASIS PRODUCTS
+// The stage-17 products are built from Booth rows by hand, so each is
+// compared with the plain product of its own operand copies.
+module tmo_bfg_term_chk (
+    input logic        clk,
+    input logic [31:0] data_s16,
+    input logic [17:0] pow_re_s16,
+    input logic [17:0] pow_im_s16,
+    input logic [33:0] prod_re,
+    input logic [33:0] prod_im
+);
+
+  logic [33:0] expect_re;
+  logic [33:0] expect_im;
+  logic        known;
+
+  always_comb begin
+    expect_re = 34'(longint'(signed'(data_s16[15:0])) * longint'(pow_re_s16));
+    expect_im = 34'(longint'(signed'(data_s16[31:16])) * longint'(pow_im_s16));
+    known = !$isunknown({data_s16, pow_re_s16, pow_im_s16});
+  end
+
+  a_basis_product :
+  assert property (@(posedge clk) known |-> prod_re == expect_re && prod_im == expect_im)
+  else $error("basis product (%h, %h) differs from (%h, %h)", prod_re, prod_im, expect_re, expect_im);
+
+  a_power_copies :
+  assert property (@(posedge clk) known |-> pow_re_s16 == pow_im_s16)
+  else $error("the power copies of one term differ");
+
+endmodule
+
 // BASIS GENERATOR
 module tmo_bfg_chk #(
     parameter int LANES    = 2,
@@ -291,4 +323,13 @@ bind tmo_bfg tmo_bfg_chk #(
     .bfg_terms_s18(bfg_terms_s18),
     .bfg_sat_s16  (bfg_sat_s16),
     .valid_pipe   (valid_pipe)
+);
+
+bind tmo_bfg_term tmo_bfg_term_chk u_tmo_bfg_term_chk (
+    .clk       (clk),
+    .data_s16  (data_s16),
+    .pow_re_s16(pow_re_s16),
+    .pow_im_s16(pow_im_s16),
+    .prod_re   (prod_re),
+    .prod_im   (prod_im)
 );
