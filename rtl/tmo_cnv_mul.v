@@ -14,8 +14,10 @@ module tmo_cnv_mul #(
 
   // Every partial product is stored with its sign bit inverted, which adds
   // 2^Y_W at its weight and keeps the rows unsigned. Before the drop the rows
-  // add up to x * y + 2^Y_W * (4^DIGITS - 1) / 3, a multiple of four below
-  // 2^(OUT_W + 2) for any operands, and the caller takes the bias off again.
+  // add up to x * y + 2^Y_W * (4^DIGITS - 1) / 3, which is never negative.
+  // It stays below 2^(OUT_W + 2) because no product of tmo_cnv exceeds 2^35
+  // in magnitude. The bias is a multiple of four, so the caller takes a
+  // quarter of it off again after the drop.
   localparam integer DIGITS = X_W / 2;
   localparam integer PP_W = Y_W + 1;
   localparam integer FULL_W = OUT_W + TMO_PDROP;
