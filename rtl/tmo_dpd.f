@@ -5,10 +5,13 @@ tmo_swq.v
 tmo_txon_dly.v
 tmo_in.v
 tmo_bfg_cordic.v
+tmo_bfg_mul.v
 tmo_bfg_term.v
 tmo_bfg_hist.v
 tmo_bfg_lane.v
 tmo_bfg.v
+tmo_cnv_csa.v
+tmo_cnv_mul.v
 tmo_cnv_tree.v
 tmo_cnv_slice.v
 tmo_cnv_rd.v
