@@ -10,6 +10,7 @@ module tb_tmo_lms #(
   localparam int TERMS = (CROSS_EN != 0) ? 47 : 35;
   localparam int WAIT_LIMIT = 20000;
   localparam int REPORT_LIMIT = 20;
+  localparam int BLOCK_CLOCKS = 150000;  // the specification's bound on one block
 
   // Window offsets
   localparam logic [7:0] R_CTRL = 8'h00;
@@ -577,6 +578,7 @@ module tb_tmo_lms #(
       expect_reg(unlisted[index], 32'h0, $sformatf("unlisted 0x%02h", unlisted[index]));
     end
     check_eq(lms_power_floor, 32'd10737, "power floor copy");
+    check_eq(lms_peak_frac, 8'd64, "peak copy");
     check_eq(lms_refine, 2'd3, "refine copy");
   endtask
 
@@ -1209,10 +1211,33 @@ module tb_tmo_lms #(
     check(ev_count[EV_DONE] == done + 1, "no block after reset");
   endtask
 
+  // CYCLE WATCHDOG
+  // Every test ends a block or leaves the engine idle well within one block's
+  // bound, so that many clocks without an engine event mean a hang. The run
+  // stops there as a failure rather than waiting for a wall-clock limit.
+  string test_name = "";
+  int    test_serial = 0;
+  int    watched_serial = 0;
+  int    quiet_clocks = 0;
+
+  always @(posedge clk) begin
+    if (adp_events != 5'd0 || test_serial != watched_serial) quiet_clocks = 0;
+    else quiet_clocks++;
+    watched_serial = test_serial;
+    if (quiet_clocks > BLOCK_CLOCKS) begin
+      $display("  FAIL at %0t: watchdog, no engine event in %0d clocks", $time, BLOCK_CLOCKS);
+      $display("FAIL %s (watchdog)", test_name);
+      $display("%0d passed, %0d failed", total_passed, total_failed + 1);
+      $fatal(1, "tmo_lms unit tests stopped by the watchdog");
+    end
+  end
+
   // RUNNER
   task automatic run(string name);
-    test_errors = 0;
-    reports     = 0;
+    test_errors  = 0;
+    reports      = 0;
+    test_name    = name;
+    test_serial++;
     case (name)
       "reset_values": begin
         do_reset();
