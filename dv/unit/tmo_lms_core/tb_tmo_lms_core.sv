@@ -38,7 +38,7 @@ module tb_tmo_lms_core;
   localparam int TERMS = CROSS_EN ? 47 : 35;
   localparam int DIV_CLK = TMO_ADP_DIV_CLK;
   localparam int REPORT_LIMIT = 8;
-  localparam int PHASE_LIMIT = 200000;
+  localparam int BLOCK_CLOCKS = 150000;  // the specification's bound on one block
 
   // Stimulus kinds of the reference
   localparam int K_GAUSS = 0;
@@ -277,6 +277,30 @@ module tb_tmo_lms_core;
     end
   end
 
+  // CYCLE WATCHDOG
+  // The core's share of a block is well below the whole block's bound, so a
+  // block or a whitening that runs past it has hung, and the run stops there.
+  string block_name = "";
+  int    block_serial = 0;
+  int    watched_serial = 0;
+  int    block_clocks = 0;
+
+  always @(posedge clk) begin
+    if (block_serial != watched_serial) block_clocks = 0;
+    else block_clocks++;
+    watched_serial = block_serial;
+    if (block_clocks > BLOCK_CLOCKS) begin
+      $display("FAIL %s: watchdog, the block ran past %0d clocks", block_name, BLOCK_CLOCKS);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tmo_lms_core unit tests stopped by the watchdog");
+    end
+  end
+
+  task automatic watch(input string tag);
+    block_name = tag;
+    block_serial++;
+  endtask
+
   // HELPERS
   function automatic longint sext(input logic [63:0] v, input int bits);
     logic [63:0] m;
@@ -305,7 +329,7 @@ module tb_tmo_lms_core;
     int clocks;
     clocks = 0;
     seen   = 1'b0;
-    while (clocks < PHASE_LIMIT) begin
+    while (clocks < BLOCK_CLOCKS) begin
       @(posedge clk);
       if ((which == 0 && core_pre_done) || (which == 1 && core_run_done)) begin
         seen = 1'b1;
@@ -418,6 +442,7 @@ module tb_tmo_lms_core;
     bit  seen;
     bit  got_reject;
     longint word;
+    watch(tag);
     reports = 0;
     reject  = lms_ref_block(seed, kind, level_cdb, CROSS_EN, shift, step, passes, sum_shift);
     for (int s = 0; s < SAMPLES; s++) begin
@@ -499,7 +524,7 @@ module tb_tmo_lms_core;
     seen       = 1'b0;
     got_reject = 1'b0;
     clocks     = 0;
-    while (clocks < PHASE_LIMIT) begin
+    while (clocks < BLOCK_CLOCKS) begin
       @(posedge clk);
       if (core_whiten_done || core_whiten_reject) begin
         seen       = 1'b1;
@@ -538,6 +563,7 @@ module tb_tmo_lms_core;
     int reject;
     bit seen;
     bit got_reject;
+    watch(tag);
     reports = 0;
     reject  = lms_ref_whiten(seed, mode, CROSS_EN);
     if (want_reject >= 0) begin
@@ -566,6 +592,7 @@ module tb_tmo_lms_core;
     bit  got_reject;
     longint word;
     int t_pre, t_whiten, t_run, t_dc;
+    watch(tag);
     reports = 0;
     reject  = lms_ref_block(seed, kind, -1600, CROSS_EN, SHIFT_PROTO, STEP_PROTO, passes, 0);
     for (int s = 0; s < SAMPLES; s++) begin
