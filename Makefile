@@ -11,7 +11,7 @@ TEST_JOBS    ?= $(shell nproc)
 
 # Units whose own tests pass and whose mutants are all killed or proved
 # equivalent. tmo_out has no row yet.
-MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln
+MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln tmo_lms
 
 .DEFAULT_GOAL := help
 

@@ -144,8 +144,8 @@ builds take hundreds of megabytes, unless ``run_mutants.py --keep`` is
 given. ``MUTANT_JOBS`` mutants run at a time (half the cores, at least one).
 ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``. A unit joins
 that list once its own tests pass and every row of it is killed or proved
-equivalent. The list holds ``tmo_in``, ``tmo_bfg``, ``tmo_cnv``, ``tmo_csr``
-and ``tmo_aln``. ``tmo_lms`` and ``tmo_lms_core`` each have a survivor, and
+equivalent. The list holds ``tmo_in``, ``tmo_bfg``, ``tmo_cnv``, ``tmo_csr``,
+``tmo_aln`` and ``tmo_lms``. ``tmo_lms_core`` has a survivor (m27), and
 ``tmo_out``, ``tmo_cap``, ``tmo_div`` and ``tmo_adp`` have no row yet.
 
 Test of a row
@@ -187,13 +187,22 @@ of ``tmo_in``, ``tmo_bfg``, ``tmo_cnv``, ``tmo_csr`` and ``tmo_aln`` is killed
 by its test, except m09 and m11, which drop the reset of a register that is
 always loaded before it is read and are proved equivalent. No row is waived.
 
-Three rows of the adaptation units are not killed:
+Of the rows of ``tmo_lms`` and ``tmo_lms_core``, m19 and m25 were not killed
+at first and are now:
 
-* m19 (``tmo_lms_regs.v``) drops the reset of ``copy_peak_frac``, which is
-  loaded on every ``seq_arm`` before a block reads it, and survives.
+* m19 (``tmo_lms_regs.v``) drops the reset of ``copy_peak_frac``, which drives
+  ``lms_peak_frac`` from reset to the first arm. The unit testbench now checks
+  that port after reset, where the flop starts unknown.
 * m25 (``tmo_lms_seq.v``) holds ``go_run`` low after whitening, so the core
-  is never started for the LMS passes. The unit testbench then waits without
-  a clock limit and the run ends at the wall-clock limit, which is no kill.
+  is never started for the LMS passes. The unit testbenches of ``tmo_lms``
+  and ``tmo_lms_core`` now stop as a failure once a block runs past the
+  specification's 150,000 clocks, so the run ends in seconds.
+
+One row still survives:
+
 * m27 (``tmo_lms_ldl.v``) drops the reset of ``op_oj``, which is set from
   ``order_j`` before any operation reads it, and survives the random start.
-  The proof cannot be built, because the module holds ``x`` constants.
+  The proof above cannot hold for this module, since its copies start apart
+  and ``ldl_wt`` and ``ldl_g`` come from registers without a reset. A miter
+  whose copies start from the same state gave no answer within minutes, so
+  the row is not listed as equivalent.
