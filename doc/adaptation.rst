@@ -545,24 +545,81 @@ Write-back
 Candidate
 ~~~~~~~~~
 
-The change in datapath units (coefficient LSB, 2^-16) is formed from ``A =
-a >>> 16`` after the last pass. For tap m and order j::
+The change in datapath units is formed from the whole state ``a`` after the
+last pass, all 40 bits of each component, and keeps 8 fractional bits of the
+coefficient LSB (TMO_ADP_DC_FRAC). For tap m and order j::
 
-    dc(7m + j) = sum for k = j .. 6 of rnd_s( Wt_kj * A(7m + k), 14 + g_k )
+    dc(7m + j) = sum for k = j .. 6 of rnd_s( Wt_kj * a(7m + k), 22 + g_k )
 
 and for the cross terms of lag j and order k' (k' = 1 to 3)::
 
-    dc(35 + 4(k'-1) + j) = sum for k = k' .. 3 of rnd_s( Wt^c_kk' * A(35 + 4(k-1) + j), 14 + g^c_k )
+    dc(35 + 4(k'-1) + j) = sum for k = k' .. 3 of rnd_s( Wt^c_kk' * a(35 + 4(k-1) + j), 22 + g^c_k )
 
-Sums are exact (S50). Each product is 24 x 24 bits and takes two passes
-through an 18 x 24 multiplier of the array. With
-``c`` the coefficient of the block's bank (the bank tag of sample S) and
-``L = max(LEAK_SHIFT, 7)``::
+The shift ``22 + g_k`` (TMO_ADP_WB_SHR) is at least 9. Each rounded product
+fits S54 and the sum is exact in S57 (TMO_ADP_WB_DC_W). With ``c`` the
+coefficient of the block's bank (the bank tag of sample S) and ``L =
+max(LEAK_SHIFT, 7)``::
 
-    cand = sat_S18( c - ((c + 2^(L-1)) >>> L) + dc )           re and im separately
+    cand = sat_S18( c - ((c + 2^(L-1)) >>> L) + rnd_s(dc, 8) )        re and im separately
 
 A saturated candidate component sets the C_SAT flag. Without cross terms only
 terms 0 to 34 are formed and written.
+
+Each product ``Wt_kj * a`` is S24 by S40 and takes three passes through an
+18 x 24 multiplier of the array (TMO_ADP_WB_PASSES), with ``Wt`` on the
+24-bit input and ``a`` on the 18-bit input in three pieces:
+
+========= ============================ ==========
+Pass      18-bit operand               Weight
+========= ============================ ==========
+0         ``{1'b0, a[16:0]}``          1
+1         ``{1'b0, a[33:17]}``         2^17
+2         ``a[39:34]``, sign-extended  2^34
+========= ============================ ==========
+
+The three partial products are S42 and their weighted sum is the exact S63
+product. Joining them, adding the rounding constant and accumulating over k
+are adds wider than 32 bits, so each is split at bit 32 into two stages with
+the carry registered between them. The variable
+shift by ``22 + g_k`` is a multiplexer and needs no stage of its own. No stage
+holds more than one multiply or one carry-propagate add of at most 32 bits.
+
+The aligned terms take 140 complex-by-real products and the cross terms 24,
+which are 328 real products of three passes each (984 multiplier passes). On
+the 64 real multipliers of the array that is 16 clocks of multiplies. The write-back
+keeps its order: the 47 reads, the mapping, the norm and the 47 writes. We
+budget 600 clocks for it, against 400 with the former two-pass products of
+``a >>> 16``.
+
+We form the change from every bit of the state because the weak orders hold
+very few of them. With ``a >>> 16`` orders 5 and 6 were one or two LSB, the
+floor of that shift biased every term by half an LSB per block, and the large
+entries of ``Wt`` for nearly collinear orders turned that bias into a steady
+rise of COEF_NORM in continuous mode (see Convergence budget). Dropping even
+the two lowest bits of ``a`` leaves order 6 at -20 dB against the tolerance
+below in the self-test's blocks with a -30 dB residual.
+
+Precision of the change
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For every order, the change of its terms (taps 0 to 4 and its cross terms)
+must lie within -40 dB of the change that a double-precision map of the same
+state and the same ``Wt`` and ``g`` gives, measured as the power of the
+difference over the power of the double-precision change. The model's
+self-test measures it on four blocks of a clipped multitone through a Wiener
+amplifier (one and four carriers, a first block and a block with a -30 dB
+residual). The worst order is at -82.7 dB, while the former change from ``a
+>>> 16`` was off by -2 dB to +66 dB in orders 3 to 6 (``make model-test``).
+
+The same test prints, without a check, the change of a double-precision LMS
+on the same whitened values, error stream, steps and update delay. For the
+first blocks it lies within -25 to -65 dB per order. For the blocks with a
+-30 dB residual the orders 3 to 6 differ by -11 dB to +3 dB, because the
+state of a weak order is then only tens of LSB. A double-precision LMS that
+floors its prediction as ``a >>> 16`` does comes closer for the first blocks,
+so that floor is part of the difference. The rest comes from the rounding of
+``e(n)`` and of each update, which we have not separated. This is a limit of
+the LMS state, not of the write-back.
 
 Norm
 ~~~~
@@ -832,14 +889,14 @@ Gain                       2,064 + two divisions                 2,319
 Pre-pass                   3,076 + 40, one division              3,204
 Whitening                  24 divisions, 200 wide products       3,042
 Main pass                  8 x 3,076 + 40                        24,648
-Write-back                 47 reads, mapping, 47 writes          400
+Write-back                 47 reads, mapping, 47 writes          600
 Push                       verdict                               5
-Total                                                            80,002
+Total                                                            80,202
 ========================== ===================================== ==========
 
 That is 163 us at 491.52 MHz, well under the 150,000 clocks that a block with
 one main pass may take. Each further main pass adds 24,648 clocks, so the
-three passes that LMS_CFG allows take 129,298. Waiting for the start index is
+three passes that LMS_CFG allows take 129,498. Waiting for the start index is
 not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
 
 Registers

@@ -83,7 +83,7 @@ localparam integer TMO_ADP_X_EXP0        = 2;     // b_0 = x << 2
 // LMS
 localparam integer TMO_ADP_A_W           = 40;    // whitened update, 20 fractional bits
 localparam integer TMO_ADP_A_FRAC        = 20;
-localparam integer TMO_ADP_A_SHR         = 16;    // prediction and write-back use a >>> 16
+localparam integer TMO_ADP_A_SHR         = 16;    // the prediction uses a >>> 16
 localparam integer TMO_ADP_AP_W          = 24;
 localparam integer TMO_ADP_P_SHR         = 14;
 localparam integer TMO_ADP_STEP_W        = 5;
@@ -93,8 +93,13 @@ localparam integer TMO_ADP_UPD_DLY       = 2;     // samples between an update a
 localparam integer TMO_ADP_CLK_PER_SMP   = 8;
 localparam integer TMO_ADP_MACS          = 16;
 localparam integer TMO_ADP_PASSES_MAX    = 3;
-localparam integer TMO_ADP_MAP_SHR       = 14;    // write-back shift is 14 + g_k
-localparam integer TMO_ADP_DC_W          = 50;
+localparam integer TMO_ADP_MAP_SHR       = 14;    // former write-back from a >>> 16, shift 14 + g_k
+localparam integer TMO_ADP_DC_W          = 50;    // former write-back
+localparam integer TMO_ADP_WB_SHR        = 22;    // write-back from all of a, shift 22 + g_k
+localparam integer TMO_ADP_WB_DC_W       = 57;    // change, 8 fractional bits
+localparam integer TMO_ADP_DC_FRAC       = 8;
+localparam integer TMO_ADP_WB_PASSES     = 3;     // passes per write-back product
+localparam integer TMO_ADP_WB_PIECE_W    = 17;    // unsigned pieces of a in passes 0 and 1
 
 // WRITE-BACK AND SCHEDULING
 localparam integer TMO_ADP_LEAK_W        = 5;
