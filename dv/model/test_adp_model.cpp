@@ -103,27 +103,29 @@ const int64_t kA1[] = {129695164, -987623196, -64888400, 6701200, 549755813887ll
 const int64_t kE2[] = {-524288, 524287};
 const int64_t kA2[] = {367262789, -831975118, -9502063400ll, 6692200, 548936614668ll, -549755813888ll};
 const int64_t kDC[] = {
-    -305619, -236386, -46208, -20688, -7999, 11258, 8163, -5825, 17172, -3605, -1640, 888, -897, -2993, 78570, -30991,
-    74660, 43443, -32962, -25291, 337, 1993, 2514, 10486, 1525, -1113, -4444, 385, -140599, 199665, -6197, -33734,
-    28770, 11669, 6380, 7152, -10287, -6817, -136, 503, 2009, -3738, 297790, -73513, -53199, 35322, -12219, -30193,
-    6421, -30, 14408, 7274, -1971, -1499, -1538, -360, 44637, 159149, 68012, -41599, -39172, 5275, -5723, 1890, 2255,
-    -8150, 1368, 249, 4915, 3018, -4303, -9259, -1895, 4389, 513, 7078, 2922, -8874, 30247, 33778, 12877, -625, -4493,
-    -20028, -21864, 30997, -31448, -26826, -12644, -5822, 6160, 15182, 24964, -23816
+    -78238234, -60515180, -11829216, -5295750, -2047458, 2882710, 2089491, -1491207, 4396161, -922635, -419741, 227385,
+    -229690, -766274, 20114459, -7930099, 19113239, 11122137, -8438369, -6474168, 86429, 510399, 643698, 2684666,
+    390346, -285090, -1137716, 98492, -35992704, 51117487, -1586534, -8635441, 7364849, 2987683, 1633397, 1831168,
+    -2633323, -1744873, -34678, 128775, 514323, -956806, 76235432, -18815715, -13618787, 9043194, -3127901, -7729318,
+    1643805, -7354, 3688371, 1862427, -504625, -383699, -393702, -92041, 11428189, 40744992, 17411210, -10648727,
+    -10027888, 1350721, -1464949, 484139, 577448, -2085953, 350385, 63858, 1258336, 772725, -1101447, -2370344,
+    -485046, 1123559, 131356, 1812076, 747757, -2271676, 7742831, 8646690, 3296045, -160472, -1150741, -5127506,
+    -5597527, 7934891, -8050360, -6867055, -3236528, -1490034, 1577303, 3886988, 6391135, -6096503
 };
 const int64_t kCAND[] = {
-    -131072, -131072, -128847, -82014, -42462, 19417, 21877, 71819, 79063, -118108, 108428, -44130, -104285, 21474,
-    23359, 62961, 67626, -54752, 8180, -54001, 89656, 42768, -121622, 120746, -74434, -83000, -32227, -12017, -120205,
-    131071, 62374, 92834, 131071, -53910, -90328, 11058, -58818, 66574, -490, -118253, 49831, -53009, 131071, -53299,
-    -131072, 125021, -81498, -131072, -14682, -32992, 41482, 43797, 73280, 104509, 121889, -86499, -45391, 131071,
-    26161, 11232, -32846, 127591, 48779, -67941, 104934, -8496, -109408, 69388, -57684, -119990, -18726, -62782, 31859,
-    20351, 82444, 92525, 131071, -115574, -53101, -3437, -22294, 31645, 8513, 81727, 39318, -59395, 77911, -47733,
-    -116740, 42756, -49760, 131071, 17221, -97900
+    -131072, -131072, -128847, -82013, -42461, 19420, 21876, 71819, 79064, -118107, 108428, -44130, -104285, 21474,
+    23361, 62975, 67627, -54749, 8180, -54000, 89657, 42769, -121622, 120747, -74434, -83001, -32227, -12017, -120202,
+    131071, 62374, 92836, 131071, -53908, -90328, 11059, -58817, 66575, -489, -118253, 49831, -53009, 131071, -53285,
+    -131072, 125024, -81497, -131072, -14682, -32991, 41482, 43798, 73280, 104509, 121889, -86499, -45387, 131071,
+    26162, 11234, -32845, 127592, 48780, -67940, 104935, -8494, -109407, 69388, -57684, -119990, -18726, -62782, 31859,
+    20351, 82444, 92525, 131071, -115574, -53103, -3439, -22296, 31643, 8511, 81726, 39317, -59396, 77912, -47731,
+    -116739, 42758, -49759, 131071, 17222, -97898
 };
 const int64_t kWL[] = {1606472079280ll, 1339824049718ll, 1290547373695ll};
 const int64_t kWU[] = {941358024657ll, 785108024657ll, 228667664447ll};
 const int kCsat = 10;
-const uint32_t kNorm = 1190763166u;
-const uint32_t kNorm35 = 954214038u;
+const uint32_t kNorm = 1190762932u;
+const uint32_t kNorm35 = 954214826u;
 const uint64_t kBlkErr[][3] = {
     {123456789012ull, 987654321ull, 131071998ull},
     {5ull, 0ull, 4294967295ull},
@@ -780,6 +782,164 @@ void test_block_outcomes() {
   CHECK_EQ(rec.reason, 0);
   CHECK_EQ(rec.halt, kHaltError);
   CHECK(rec.pre.blk_err > rec.settings.err_bound);
+}
+
+// PRECISION OF THE COEFFICIENT CHANGE
+// A clipped multitone through a Wiener amplifier (Rapp knee 9 dB above the
+// RMS, AM/PM), observed with gain g. With residual r the observation is
+// x + r (pa(x) - x), the error left after earlier blocks.
+void make_pa_block(CapData &cap, const Tones &tones, double rms, double residual, uint32_t shift) {
+  const std::complex<double> g = std::polar(std::pow(10.0, -3.0 / 20.0), 70.0 * M_PI / 180.0);
+  const std::complex<double> pre[3] = {1.0, {-0.10, 0.05}, 0.02};
+  std::vector<std::complex<double>> x(kCapLen + 2);
+  double power = 0.0;
+  for (int n = 0; n < kCapLen + 2; ++n) {
+    x[n] = tones.at(n - 2);
+    power += std::norm(x[n]);
+  }
+  const double scale = rms / std::sqrt(power / (kCapLen + 2));
+  const double clip = rms * std::pow(10.0, 8.0 / 20.0);
+  for (auto &v : x) {
+    v *= scale;
+    if (std::abs(v) > clip) v *= clip / std::abs(v);
+    v = std::complex<double>(double(r16(v.real())), double(r16(v.imag())));
+  }
+  const double knee = rms * std::pow(10.0, 9.0 / 20.0);
+  for (int n = 0; n < kCapLen; ++n) {
+    const std::complex<double> u = (pre[0] * x[n + 2] + pre[1] * x[n + 1] + pre[2] * x[n]) / knee;
+    const double a = std::abs(u);
+    const std::complex<double> pa =
+        knee * u / std::pow(1.0 + a * a * a * a, 0.25) * std::polar(1.0, M_PI / 6.0 * a * a / (1.0 + a * a));
+    const std::complex<double> y = g * (x[n + 2] + residual * (pa - x[n + 2]));
+    cap.ref[n] = cx(int64_t(x[n + 2].real()), int64_t(x[n + 2].imag()));
+    cap.obs[n] = cx(r16(y.real()), r16(y.imag()));
+  }
+  uint64_t rl = 0;
+  uint64_t ol = 0;
+  for (int n = 0; n < kCapLen; ++n) {
+    auto m = [](int64_t v) { return uint64_t(v >= 0 ? v : ~v); };
+    rl |= m(cap.ref[n].re) | m(cap.ref[n].im);
+    ol |= m(cap.obs[n].re) | m(cap.obs[n].im);
+  }
+  cap.ref_exp = c8_shift(rl);
+  cap.obs_exp = c8_shift(ol);
+  cap.shift = shift;
+  cap.bank = 0;
+}
+
+// The LMS of the specification in double precision on the same whitened
+// values, error stream, steps and update delay.
+std::vector<std::complex<double>> lms_double(const Whitened &wv, const std::vector<Cplx> &e0, const LmsSettings &s) {
+  using cd = std::complex<double>;
+  std::vector<cd> a(kTermsMax), a_start(kTermsMax);
+  std::vector<std::vector<cd>> after(kUpdDly + 1, std::vector<cd>(kTermsMax));
+  double mu[kTermsMax];
+  for (int i = 0; i < kTermsMax; ++i) mu[i] = std::ldexp(1.0, kStepMin - step_of(s, order_of_term(i)));
+  for (int pass = 0; pass < passes_of(s); ++pass) {
+    a_start = a;
+    for (int u = 0; u < kUseLen; ++u) {
+      const int smp = kWarm + u;
+      cd v[kTermsMax];
+      for (int m = 0; m < tmo::kTaps; ++m) {
+        for (int k = 0; k < kOrdersAll; ++k) v[7 * m + k] = cd(double(wv.v[smp - m][k].re), double(wv.v[smp - m][k].im));
+      }
+      for (int c = 0; c < kCross; ++c) v[kAligned + c] = cd(double(wv.vc[smp][c].re), double(wv.vc[smp][c].im));
+      const int slot = u % (kUpdDly + 1);
+      const std::vector<cd> &pred = (u > kUpdDly) ? after[slot] : a_start;
+      cd p = 0.0;
+      static const int xfl = getenv("X_FLOOR") ? atoi(getenv("X_FLOOR")) : 0;
+      for (int i = 0; i < kTermsMax; ++i) {
+        cd q = pred[i];
+        if (xfl) q = cd(std::floor(q.real() / 65536.0) * 65536.0, std::floor(q.imag() / 65536.0) * 65536.0);
+        p += v[i] * q;
+      }
+      const cd e = cd(double(e0[smp].re), double(e0[smp].im)) - std::ldexp(1.0, -30) * p;
+      for (int i = 0; i < kTermsMax; ++i) a[i] += mu[i] * std::conj(v[i]) * e;
+      after[slot] = a;
+    }
+  }
+  return a;
+}
+
+void test_change_precision() {
+  using cd = std::complex<double>;
+  const double kTolDb = -40.0;
+  struct Setup {
+    const char *name;
+    double band;
+    double residual;
+  };
+  const Setup setups[] = {{"one carrier, first block", 0.1, 1.0},
+                          {"one carrier, -30 dB residual", 0.1, 0.03},
+                          {"four carriers, first block", 0.38, 1.0},
+                          {"four carriers, -30 dB residual", 0.38, 0.03}};
+  static BlockRecord rec;
+  std::printf("coefficient change per order against double precision, dB relative, orders 0 to 6\n");
+  std::printf("  map: the same state mapped in double (tolerance %.0f dB)\n", kTolDb);
+  std::printf("  a >>> 16: the same state, mapped from a >>> 16 as before (not checked)\n");
+  std::printf("  LMS: the LMS and the map in double on the same whitened values (not checked)\n");
+  unsigned seed = 21;
+  double worst = -400.0;
+  for (const Setup &su : setups) {
+    rec.settings = block_settings(AdpRegs{});
+    make_pa_block(rec.cap, Tones(600, seed++, su.band), 5193.0, su.residual, kHandShift);
+    compute_block(rec, true);
+    CHECK_EQ(rec.reason, 0);
+    CHECK_EQ(rec.halt, 0);
+    if (rec.reason != 0 || rec.halt != 0) continue;
+    const std::vector<std::array<Cplx, kTermsMax>> basis = basis_stream(rec.stream.x, rec.cap.shift, true);
+    const Whitened wv = whiten_stream(basis, rec.wa, rec.wc, true);
+    const std::vector<cd> ad = lms_double(wv, rec.stream.e0, rec.settings.lms);
+    const Candidate c = candidate(rec.a, rec.wa, rec.wc, Bank{}, 7, kTermsMax);
+
+    // changes in coefficient LSB
+    cd map[kTermsMax] = {}, coarse[kTermsMax] = {}, full[kTermsMax] = {};
+    auto add = [&](int term, int state, const Whitener &w, int row, int col) {
+      const double wt = double(w.wt[row][col]);
+      const cd a(double(rec.a[state].re), double(rec.a[state].im));
+      const cd a16(double(asr128(rec.a[state].re, 16)), double(asr128(rec.a[state].im, 16)));
+      map[term] += wt * std::ldexp(1.0, -(30 + w.g[row])) * a;
+      coarse[term] += wt * std::ldexp(1.0, -(14 + w.g[row])) * a16;
+      full[term] += wt * std::ldexp(1.0, -(30 + w.g[row])) * ad[size_t(state)];
+    };
+    for (int m = 0; m < tmo::kTaps; ++m) {
+      for (int j = 0; j < kOrdersAll; ++j) {
+        for (int k = j; k < kOrdersAll; ++k) add(7 * m + j, 7 * m + k, rec.wa, k, j);
+      }
+    }
+    for (int lag = 0; lag < kCrossOffsets; ++lag) {
+      for (int b = 0; b < kCrossOrders; ++b) {
+        for (int a2 = b; a2 < kCrossOrders; ++a2) add(kAligned + 4 * b + lag, kAligned + 4 * a2 + lag, rec.wc, a2, b);
+      }
+    }
+
+    std::string rows[3];
+    for (int order = 0; order < kOrdersAll; ++order) {
+      double num[3] = {}, den[3] = {};
+      for (int t = 0; t < kTermsMax; ++t) {
+        if (order_of_term(t) != order) continue;
+        CHECK(fits(c.dc[t].re, kDcBits) && fits(c.dc[t].im, kDcBits));
+        const cd dc(std::ldexp(double(c.dc[t].re), -kDcFrac), std::ldexp(double(c.dc[t].im), -kDcFrac));
+        num[0] += std::norm(dc - map[t]);
+        den[0] += std::norm(map[t]);
+        num[1] += std::norm(coarse[t] - map[t]);
+        den[1] += std::norm(map[t]);
+        num[2] += std::norm(dc - full[t]);
+        den[2] += std::norm(full[t]);
+      }
+      for (int r = 0; r < 3; ++r) {
+        const double db = 10.0 * std::log10(std::max(num[r], 1e-30) / den[r]);
+        if (r == 0) worst = std::max(worst, db);
+        char cell[16];
+        std::snprintf(cell, sizeof cell, " %6.1f", db);
+        rows[r] += cell;
+      }
+    }
+    std::printf("  %s\n    map      %s\n    a >>> 16 %s\n    LMS      %s\n", su.name, rows[0].c_str(), rows[1].c_str(),
+                rows[2].c_str());
+  }
+  std::printf("  worst map error %.1f dB\n", worst);
+  CHECK(worst < kTolDb);
 }
 
 // ENGINE IN THE BLOCK MODEL
@@ -1884,6 +2044,7 @@ int main(int argc, char **argv) {
   test_capture();
   test_alignment();
   test_block_outcomes();
+  test_change_precision();
   test_registers();
   test_engine_single();
   test_engine_continuous();

@@ -264,11 +264,6 @@ std::array<Cplx, kTermsMax> lms(const Whitened &wv, const std::vector<Cplx> &e0,
 Candidate candidate(const std::array<Cplx, kTermsMax> &a, const Whitener &wa, const Whitener &wc, const Bank &bank,
                     int leak, int nterms) {
   Candidate c;
-  std::array<Cplx, kTermsMax> big{};
-  for (int i = 0; i < kTermsMax; ++i) {
-    big[i].re = int64_t(asr128(a[i].re, kAShift));
-    big[i].im = int64_t(asr128(a[i].im, kAShift));
-  }
 
   // aligned terms
   for (int m = 0; m < kTaps; ++m) {
@@ -276,8 +271,8 @@ Candidate candidate(const std::array<Cplx, kTermsMax> &a, const Whitener &wa, co
       i128 re = 0;
       i128 im = 0;
       for (int k = j; k < kOrdersAll; ++k) {
-        re += rnd_s(i128(wa.wt[k][j]) * big[7 * m + k].re, kMapShift + wa.g[k]);
-        im += rnd_s(i128(wa.wt[k][j]) * big[7 * m + k].im, kMapShift + wa.g[k]);
+        re += rnd_s(i128(wa.wt[k][j]) * a[7 * m + k].re, kMapShift + wa.g[k]);
+        im += rnd_s(i128(wa.wt[k][j]) * a[7 * m + k].im, kMapShift + wa.g[k]);
       }
       c.dc[7 * m + j].re = int64_t(re);
       c.dc[7 * m + j].im = int64_t(im);
@@ -291,7 +286,7 @@ Candidate candidate(const std::array<Cplx, kTermsMax> &a, const Whitener &wa, co
         i128 re = 0;
         i128 im = 0;
         for (int a2 = b; a2 < kCrossOrders; ++a2) {
-          const Cplx &av = big[kAligned + 4 * a2 + lag];
+          const Cplx &av = a[kAligned + 4 * a2 + lag];
           re += rnd_s(i128(wc.wt[a2][b]) * av.re, kMapShift + wc.g[a2]);
           im += rnd_s(i128(wc.wt[a2][b]) * av.im, kMapShift + wc.g[a2]);
         }
@@ -308,8 +303,10 @@ Candidate candidate(const std::array<Cplx, kTermsMax> &a, const Whitener &wa, co
     const int64_t ci = bank[i].d;
     bool sat_re = false;
     bool sat_im = false;
-    c.cand[i].c = int32_t(sat_bits(i128(cr) - asr128(i128(cr) + pow2(l - 1), l) + c.dc[i].re, kCoefBits, &sat_re));
-    c.cand[i].d = int32_t(sat_bits(i128(ci) - asr128(i128(ci) + pow2(l - 1), l) + c.dc[i].im, kCoefBits, &sat_im));
+    const i128 dre = rnd_s(c.dc[i].re, kDcFrac);
+    const i128 dim = rnd_s(c.dc[i].im, kDcFrac);
+    c.cand[i].c = int32_t(sat_bits(i128(cr) - asr128(i128(cr) + pow2(l - 1), l) + dre, kCoefBits, &sat_re));
+    c.cand[i].d = int32_t(sat_bits(i128(ci) - asr128(i128(ci) + pow2(l - 1), l) + dim, kCoefBits, &sat_im));
     c.csat = c.csat || sat_re || sat_im;
     c.csat_parts += int(sat_re) + int(sat_im);
   }

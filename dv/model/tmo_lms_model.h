@@ -30,7 +30,9 @@ constexpr int kPShift = 14;
 constexpr int kStepMin = 6;
 constexpr int kUpdDly = 2;
 constexpr int kPassesMax = 3;
-constexpr int kMapShift = 14;
+constexpr int kDcFrac = 8;     // fractional bits of the change until the candidate rounds it
+constexpr int kDcBits = 57;
+constexpr int kMapShift = 22;  // product shift is 22 + g_k
 constexpr int kLeakMin = 7;
 constexpr int kNormShift = 9;
 constexpr int kCoefBits = 18;
@@ -86,7 +88,7 @@ struct LmsTrace {
 };
 
 struct Candidate {
-  std::array<Cplx, kTermsMax> dc{};
+  std::array<Cplx, kTermsMax> dc{};  // S57 with 8 fractional bits
   std::array<Coef, kTermsMax> cand{};
   bool csat = false;
   int csat_parts = 0;  // saturated components
