@@ -146,8 +146,8 @@ module tmo_lms #(
   wire        lms_dc_start;
   wire        core_dc_valid;
   wire [ 5:0] core_dc_term;
-  wire [49:0] core_dc_re;
-  wire [49:0] core_dc_im;
+  wire [56:0] core_dc_re;
+  wire [56:0] core_dc_im;
   wire        core_dc_last;
   wire        core_vsat;
 

@@ -23,8 +23,8 @@ module tmo_lms_core #(
     input  wire        lms_dc_start,
     output wire        core_dc_valid,       // terms in increasing order, at most one a clock
     output wire [ 5:0] core_dc_term,
-    output wire [49:0] core_dc_re,
-    output wire [49:0] core_dc_im,
+    output wire [56:0] core_dc_re,
+    output wire [56:0] core_dc_im,
     output wire        core_dc_last,
     output wire        core_vsat,           // a whitened value saturated in this block
     // error stream from tmo_aln
@@ -62,7 +62,7 @@ module tmo_lms_core #(
   localparam integer INFLIGHT = 4;  // samples taken in a main pass and not yet whitened
   localparam integer PRE_MULS = 62;
   localparam integer LDL_MULS = 9;
-  localparam integer DC_MULS = 28;
+  localparam integer DC_MULS = 42;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PRE = 3'd1;

@@ -11,15 +11,15 @@ module tmo_lms_dc #(
     input  wire [  7*6-1:0] dc_g,
     input  wire [ 3*24-1:0] dc_wtc,
     input  wire [  3*6-1:0] dc_gc,
-    // multipliers 0 to 27
-    output wire [28*18-1:0] dc_mul_x,
-    output wire [28*24-1:0] dc_mul_y,
-    input  wire [28*42-1:0] mul_prod,
-    // terms in increasing order
+    // multipliers 0 to 41
+    output wire [42*18-1:0] dc_mul_x,
+    output wire [42*24-1:0] dc_mul_y,
+    input  wire [42*42-1:0] mul_prod,
+    // terms in increasing order, 8 fractional bits
     output reg              dc_valid,
     output reg  [      5:0] dc_term,
-    output reg  [     49:0] dc_re,
-    output reg  [     49:0] dc_im,
+    output reg  [     56:0] dc_re,
+    output reg  [     56:0] dc_im,
     output reg              dc_last
 );
 
@@ -29,20 +29,24 @@ module tmo_lms_dc #(
   localparam integer TERMS = (CROSS_EN != 0) ? TMO_TERMS_MAX : TMO_ALIGNED;
   localparam integer ORD = TMO_K;
   localparam integer A_W = TMO_ADP_A_W;
-  localparam integer AP_W = TMO_ADP_AP_W;
   localparam integer WT_W = TMO_ADP_WT_W;
   localparam integer G_W = 6;
   localparam integer X_W = 18;
   localparam integer Y_W = 24;
   localparam integer P_W = 42;
-  localparam integer LO_SPLIT = 17;  // A = hi * 2^17 + lo on the 18-bit side
-  localparam integer FULL_W = 49;  // Wt * A
-  localparam integer PART_W = 48;  // after the rounding shift of at least one
-  localparam integer LO_W = 24;
-  localparam integer HI_W = PART_W - LO_W;
-  localparam integer DC_W = TMO_ADP_DC_W;
+  localparam integer PASSES = TMO_ADP_WB_PASSES;
+  localparam integer PIECE_W = TMO_ADP_WB_PIECE_W;
+  localparam integer TOP_W = A_W - 2 * PIECE_W;  // signed top piece, a[39:34]
+  localparam integer SLOT_MULS = 2 * PASSES;  // re and im, three pieces each
+  localparam integer WORD_W = 32;  // every wide add is split here
+  localparam integer Q_W = 2 * WORD_W;  // Wt * a plus the rounding constant
+  localparam integer R_W = 55;  // after the shift of at least 9, (-2^23)(-2^39) included
+  localparam integer LO_W = 27;
+  localparam integer HI_W = R_W - LO_W;
+  localparam integer DC_W = TMO_ADP_WB_DC_W;
+  localparam [4:0] SHR = TMO_ADP_WB_SHR[4:0];
   localparam [5:0] LAST_TERM = TERMS[5:0] - 1'b1;
-  localparam integer LAT = 7;  // issue to result
+  localparam integer LAT = 8;  // issue to result
   localparam [WT_W-1:0] WT_ONE = 24'd65536;
 
   // SEQUENCE
@@ -97,31 +101,29 @@ module tmo_lms_dc #(
   end
 
   // OPERANDS
-  // Slot k takes Wt_kj and A of order k, both halves of re and im on four multipliers.
+  // Slot k takes Wt_kj and a of order k, with the three pieces of re and im on six multipliers.
   wire [  ORD-1:0] slot_on;
   wire [ORD*5-1:0] slot_shift;
 
   genvar slot;
   genvar part;
+  genvar piece;
   generate
     for (slot = 0; slot < ORD; slot = slot + 1) begin : g_slot
       localparam integer FIRST = slot * (slot - 1) / 2;
       localparam [2:0] SLOT = slot;
 
       // aligned terms of the tap
-      reg     [2*AP_W-1:0] al_a;
-      reg     [  WT_W-1:0] al_wt;
-      integer              pick;
+      reg     [2*A_W-1:0] al_a;
+      reg     [ WT_W-1:0] al_wt;
+      integer             pick;
 
       always @* begin
-        al_a  = {2 * AP_W{1'b0}};
+        al_a  = {2 * A_W{1'b0}};
         al_wt = WT_ONE;
         for (pick = 0; pick < TMO_TAPS; pick = pick + 1) begin
           if (tap == pick[2:0]) begin
-            al_a = {
-              dc_state[(ORD*pick+slot)*2*A_W+2*A_W-AP_W+:AP_W],
-              dc_state[(ORD*pick+slot)*2*A_W+A_W-AP_W+:AP_W]
-            };
+            al_a = dc_state[(ORD*pick+slot)*2*A_W+:2*A_W];
           end
         end
         for (pick = 0; pick < slot; pick = pick + 1) begin
@@ -129,29 +131,26 @@ module tmo_lms_dc #(
         end
       end
 
-      wire              al_on = busy & ~on_cross & (col <= SLOT);
-      wire [       4:0] al_shift = 5'd14 + dc_g[G_W*slot+:5];
+      wire             al_on = busy & ~on_cross & (col <= SLOT);
+      wire [      4:0] al_shift = SHR + dc_g[G_W*slot+:5];
 
       // cross terms of the lag, orders 1 to 3 in slots 1 to 3
-      wire [2*AP_W-1:0] cr_a;
-      wire [  WT_W-1:0] cr_wt;
-      wire              cr_on;
-      wire [       4:0] cr_shift;
+      wire [2*A_W-1:0] cr_a;
+      wire [ WT_W-1:0] cr_wt;
+      wire             cr_on;
+      wire [      4:0] cr_shift;
 
       if (CROSS_EN != 0 && slot >= 1 && slot <= TMO_CROSS_K) begin : g_cross
         localparam integer BASE = TMO_ALIGNED + TMO_CROSS_L * (slot - 1);
         localparam [2:0] LOCAL = slot - 1;
-        reg     [2*AP_W-1:0] lag_a;
-        integer              lag_pick;
+        reg     [2*A_W-1:0] lag_a;
+        integer             lag_pick;
 
         always @* begin
-          lag_a = {2 * AP_W{1'b0}};
+          lag_a = {2 * A_W{1'b0}};
           for (lag_pick = 0; lag_pick < TMO_CROSS_L; lag_pick = lag_pick + 1) begin
             if (lag == lag_pick[1:0]) begin
-              lag_a = {
-                dc_state[(BASE+lag_pick)*2*A_W+2*A_W-AP_W+:AP_W],
-                dc_state[(BASE+lag_pick)*2*A_W+A_W-AP_W+:AP_W]
-              };
+              lag_a = dc_state[(BASE+lag_pick)*2*A_W+:2*A_W];
             end
           end
         end
@@ -166,43 +165,47 @@ module tmo_lms_dc #(
                        : (col == 3'd1) ? dc_wtc[2*WT_W+:WT_W] : WT_ONE;
         end
         assign cr_on    = busy & on_cross & (col <= LOCAL);
-        assign cr_shift = 5'd14 + dc_gc[G_W*(slot-1)+:5];
+        assign cr_shift = SHR + dc_gc[G_W*(slot-1)+:5];
       end else begin : g_no_cross
-        assign cr_a     = {2 * AP_W{1'b0}};
+        assign cr_a     = {2 * A_W{1'b0}};
         assign cr_wt    = {WT_W{1'b0}};
         assign cr_on    = 1'b0;
         assign cr_shift = 5'd0;
       end
 
-      wire [2*AP_W-1:0] coef_a = on_cross ? cr_a : al_a;
-      wire [  WT_W-1:0] coef_wt = on_cross ? cr_wt : al_wt;
-      wire              active = al_on | cr_on;
+      wire [2*A_W-1:0] coef_a = on_cross ? cr_a : al_a;
+      wire [ WT_W-1:0] coef_wt = on_cross ? cr_wt : al_wt;
+      wire             active = al_on | cr_on;
 
       assign slot_on[slot] = active;
       assign slot_shift[slot*5+:5] = on_cross ? cr_shift : al_shift;
 
+      // Pieces {0, a[16:0]}, {0, a[33:17]} and a[39:34] sign-extended, weights 1, 2^17, 2^34
       for (part = 0; part < 2; part = part + 1) begin : g_part
-        wire [AP_W-1:0] a_part = coef_a[part*AP_W+:AP_W];
-        assign dc_mul_x[(4*slot+2*part)*X_W+:X_W] =
-            active ? {{(X_W - LO_SPLIT) {1'b0}}, a_part[LO_SPLIT-1:0]} : {X_W{1'b0}};
-        assign dc_mul_x[(4*slot+2*part+1)*X_W+:X_W] =
-            active ? {{(X_W - AP_W + LO_SPLIT) {a_part[AP_W-1]}}, a_part[AP_W-1:LO_SPLIT]}
-                   : {X_W{1'b0}};
-        assign dc_mul_y[(4*slot+2*part)*Y_W+:Y_W] = active ? coef_wt : {Y_W{1'b0}};
-        assign dc_mul_y[(4*slot+2*part+1)*Y_W+:Y_W] = active ? coef_wt : {Y_W{1'b0}};
+        wire [A_W-1:0] a_part = coef_a[part*A_W+:A_W];
+        wire [PASSES*X_W-1:0] pieces = {
+          {{(X_W - TOP_W) {a_part[A_W-1]}}, a_part[A_W-1:2*PIECE_W]},
+          {{(X_W - PIECE_W) {1'b0}}, a_part[PIECE_W+:PIECE_W]},
+          {{(X_W - PIECE_W) {1'b0}}, a_part[0+:PIECE_W]}
+        };
+        for (piece = 0; piece < PASSES; piece = piece + 1) begin : g_piece
+          localparam integer UNIT = SLOT_MULS * slot + PASSES * part + piece;
+          assign dc_mul_x[UNIT*X_W+:X_W] = active ? pieces[piece*X_W+:X_W] : {X_W{1'b0}};
+          assign dc_mul_y[UNIT*Y_W+:Y_W] = active ? coef_wt : {Y_W{1'b0}};
+        end
       end
     end
   endgenerate
 
-  // The state's low bits and the sign bits of g go unread here.
+  // The sign bits of g go unread here, and without cross terms so do their inputs.
   wire                unused_inputs = ^{dc_state, dc_g, dc_gc, dc_wtc};
 
   // TAGS
   reg     [  LAT-1:0] valid_pipe;
   reg     [  LAT-1:0] last_pipe;
   reg     [      5:0] term_pipe                                        [1:LAT];
-  reg     [  ORD-1:0] on_pipe                                          [  1:3];
-  reg     [ORD*5-1:0] shift_pipe                                       [  1:3];
+  reg     [  ORD-1:0] on_pipe                                          [  1:4];
+  reg     [ORD*5-1:0] shift_pipe                                       [  1:4];
   integer             stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -222,113 +225,145 @@ module tmo_lms_dc #(
     term_pipe[1]  <= term;
     on_pipe[1]    <= slot_on;
     shift_pipe[1] <= slot_shift;
-    on_pipe[2]    <= on_pipe[1];
-    on_pipe[3]    <= on_pipe[2];
-    shift_pipe[2] <= shift_pipe[1];
-    shift_pipe[3] <= shift_pipe[2];
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
+      on_pipe[stage]    <= on_pipe[stage-1];
+      shift_pipe[stage] <= shift_pipe[stage-1];
+    end
     for (stage = 2; stage <= LAT; stage = stage + 1) begin
       term_pipe[stage] <= term_pipe[stage-1];
     end
   end
 
-  // C1: JOIN OF THE TWO PASSES
-  // Wt * A = (Wt * A_hi) * 2^17 + Wt * A_lo, joined above bit 17 with one 32-bit add.
-  wire [2*ORD*FULL_W-1:0] full_next;
+  // ROUNDING CONSTANT
+  // 2^(s-1) for the shift s = 22 + g of each slot, ready with the products.
+  reg [ORD*WORD_W-1:0] half_p2;
+
+  genvar half_slot;
+  generate
+    for (half_slot = 0; half_slot < ORD; half_slot = half_slot + 1) begin : g_half
+      wire [WORD_W:0] one_hot = {{WORD_W{1'b0}}, 1'b1} << shift_pipe[1][half_slot*5+:5];
+
+      always @(posedge clk) begin
+        half_p2[half_slot*WORD_W+:WORD_W] <= one_hot[WORD_W:1];
+      end
+
+      wire unused_bit = one_hot[0];
+    end
+  endgenerate
+
+  // J1 TO S: ONE PRODUCT
+  // Wt * a + 2^(s-1) = pp0 + pp1 * 2^17 + pp2 * 2^34 + 2^(s-1), formed in two 32-bit halves,
+  // then shifted right by s. The products of an idle slot are zero and round to zero.
+  wire [2*ORD*R_W-1:0] rounded;
 
   genvar prod_idx;
   generate
-    for (prod_idx = 0; prod_idx < 2 * ORD; prod_idx = prod_idx + 1) begin : g_join
-      wire [P_W-1:0] low_prod = mul_prod[(2*prod_idx)*P_W+:P_W];
-      wire [P_W-1:0] high_prod = mul_prod[(2*prod_idx+1)*P_W+:P_W];
-      wire [   31:0] upper = {{(32 - P_W + LO_SPLIT) {low_prod[P_W-1]}}, low_prod[P_W-1:LO_SPLIT]}
-                           + high_prod[31:0];
-      assign full_next[prod_idx*FULL_W+:FULL_W] = {upper, low_prod[LO_SPLIT-1:0]};
-      wire unused_high = ^high_prod[P_W-1:32];
-    end
-  endgenerate
+    for (prod_idx = 0; prod_idx < 2 * ORD; prod_idx = prod_idx + 1) begin : g_prod
+      localparam integer BASE = PASSES * prod_idx;
+      localparam integer OWNER = prod_idx / 2;
+      wire [P_W-1:0] pp0 = mul_prod[(BASE+0)*P_W+:P_W];
+      wire [P_W-1:0] pp1 = mul_prod[(BASE+1)*P_W+:P_W];
+      wire [P_W-1:0] pp2 = mul_prod[(BASE+2)*P_W+:P_W];
+      wire [WORD_W-1:0] half = half_p2[OWNER*WORD_W+:WORD_W];
 
-  reg [2*ORD*FULL_W-1:0] full_c1;
+      // J1: LOW WORD
+      // pp0 stays within S41, pp1 within S41 and pp2 within S30.
+      wire [WORD_W+1:0] low_sum = {2'b00, pp0[WORD_W-1:0]}
+                                + {2'b00, pp1[WORD_W-PIECE_W-1:0], {PIECE_W{1'b0}}}
+                                + {2'b00, half};
 
-  always @(posedge clk) begin
-    full_c1 <= full_next;
-  end
-
-  // C2: ROUNDING SHIFT BY 14 + g
-  // rnd_s(P, s) = (P >>> s) + P[s-1]; the bit is added as a carry in the sums below.
-  reg [2*ORD*PART_W-1:0] part_c2;
-  reg [       2*ORD-1:0] round_c2;
-
-  generate
-    for (prod_idx = 0; prod_idx < 2 * ORD; prod_idx = prod_idx + 1) begin : g_round
-      wire        [       4:0] amount = shift_pipe[3][(prod_idx/2)*5+:5];
-      wire signed [FULL_W-1:0] full = full_c1[prod_idx*FULL_W+:FULL_W];
-      wire        [FULL_W-1:0] shifted = full >>> amount;
-      wire        [FULL_W-1:0] below = full >>> (amount - 1'b1);
-      wire                     on = on_pipe[3][prod_idx/2];
+      reg [WORD_W-1:0] low_j1;
+      reg [1:0] carry_j1;
+      reg [WORD_W-1:0] high0_j1;
+      reg [WORD_W-1:0] high1_j1;
+      reg [WORD_W-1:0] high2_j1;
 
       always @(posedge clk) begin
-        part_c2[prod_idx*PART_W+:PART_W] <= on ? shifted[PART_W-1:0] : {PART_W{1'b0}};
-        round_c2[prod_idx] <= on & below[0];
+        low_j1   <= low_sum[WORD_W-1:0];
+        carry_j1 <= low_sum[WORD_W+1:WORD_W];
+        high0_j1 <= {{(2 * WORD_W - P_W) {pp0[P_W-1]}}, pp0[P_W-1:WORD_W]};
+        high1_j1 <= {{(WORD_W - P_W + WORD_W - PIECE_W) {pp1[P_W-1]}}, pp1[P_W-1:WORD_W-PIECE_W]};
+        high2_j1 <= {pp2[WORD_W-3:0], 2'b00};
       end
 
-      wire unused_bits = ^{shifted[FULL_W-1:PART_W], below[FULL_W-1:1]};
+      wire unused_pp2 = ^pp2[P_W-1:WORD_W-2];
+
+      // J2: HIGH WORD
+      wire [WORD_W-1:0] high_sum = high0_j1 + high1_j1 + high2_j1
+                                 + {{(WORD_W - 2) {1'b0}}, carry_j1};
+
+      reg [Q_W-1:0] q_j2;
+
+      always @(posedge clk) begin
+        q_j2 <= {high_sum, low_j1};
+      end
+
+      // S: ROUNDING SHIFT
+      wire        [    4:0] amount = shift_pipe[4][OWNER*5+:5];
+      wire signed [Q_W-1:0] q_signed = q_j2;
+      wire        [Q_W-1:0] shifted = q_signed >>> amount;
+      wire                  on = on_pipe[4][OWNER];
+
+      reg         [R_W-1:0] part_s;
+
+      always @(posedge clk) begin
+        part_s <= on ? shifted[R_W-1:0] : {R_W{1'b0}};
+      end
+
+      assign rounded[prod_idx*R_W+:R_W] = part_s;
+
+      wire unused_shifted = ^shifted[Q_W-1:R_W];
     end
   endgenerate
 
-  // C3 TO C5: SUMS OVER THE ORDERS
-  // Each component sums seven rounded products in a low and a high part, with the rounding
-  // bits as carries into the first level.
+  // C1 TO C3: SUMS OVER THE ORDERS
+  // Each component sums seven rounded products in a low and a high part.
   genvar comp;
   wire [2*DC_W-1:0] dc_sum;
 
   generate
     for (comp = 0; comp < 2; comp = comp + 1) begin : g_comp
-      reg     [4*(LO_W+2)-1:0] lo_c3;
-      reg     [4*(HI_W+1)-1:0] hi_c3;
-      reg     [2*(LO_W+3)-1:0] lo_c4;
-      reg     [2*(HI_W+2)-1:0] hi_c4;
-      reg     [      LO_W+3:0] lo_c5;
-      reg     [      HI_W+2:0] hi_c5;
+      reg     [4*(LO_W+1)-1:0] lo_c1;
+      reg     [4*(HI_W+1)-1:0] hi_c1;
+      reg     [2*(LO_W+2)-1:0] lo_c2;
+      reg     [2*(HI_W+2)-1:0] hi_c2;
+      reg     [      LO_W+2:0] lo_c3;
+      reg     [      HI_W+2:0] hi_c3;
       integer                  node;
 
-      wire    [  8*PART_W-1:0] leaf;
-      wire    [           7:0] leaf_round;
+      wire    [     8*R_W-1:0] leaf;
       genvar idx;
       for (idx = 0; idx < 8; idx = idx + 1) begin : g_leaf
         if (idx < ORD) begin : g_used
-          assign leaf[idx*PART_W+:PART_W] = part_c2[(2*idx+comp)*PART_W+:PART_W];
-          assign leaf_round[idx] = round_c2[2*idx+comp];
+          assign leaf[idx*R_W+:R_W] = rounded[(2*idx+comp)*R_W+:R_W];
         end else begin : g_pad
-          assign leaf[idx*PART_W+:PART_W] = {PART_W{1'b0}};
-          assign leaf_round[idx] = 1'b0;
+          assign leaf[idx*R_W+:R_W] = {R_W{1'b0}};
         end
       end
 
       always @(posedge clk) begin
         for (node = 0; node < 4; node = node + 1) begin
-          lo_c3[node*(LO_W+2)+:LO_W+2] <= {2'b00, leaf[2*node*PART_W+:LO_W]}
-              + {2'b00, leaf[(2*node+1)*PART_W+:LO_W]}
-              + {{(LO_W + 1) {1'b0}}, leaf_round[2*node]}
-              + {{(LO_W + 1) {1'b0}}, leaf_round[2*node+1]};
-          hi_c3[node*(HI_W+1)+:HI_W+1] <=
-              {leaf[(2*node+1)*PART_W-1], leaf[2*node*PART_W+LO_W+:HI_W]}
-              + {leaf[(2*node+2)*PART_W-1], leaf[(2*node+1)*PART_W+LO_W+:HI_W]};
+          lo_c1[node*(LO_W+1)+:LO_W+1] <= {1'b0, leaf[2*node*R_W+:LO_W]}
+                                        + {1'b0, leaf[(2*node+1)*R_W+:LO_W]};
+          hi_c1[node*(HI_W+1)+:HI_W+1] <=
+              {leaf[(2*node+1)*R_W-1], leaf[2*node*R_W+LO_W+:HI_W]}
+              + {leaf[(2*node+2)*R_W-1], leaf[(2*node+1)*R_W+LO_W+:HI_W]};
         end
         for (node = 0; node < 2; node = node + 1) begin
-          lo_c4[node*(LO_W+3)+:LO_W+3] <= {1'b0, lo_c3[2*node*(LO_W+2)+:LO_W+2]}
-                                        + {1'b0, lo_c3[(2*node+1)*(LO_W+2)+:LO_W+2]};
-          hi_c4[node*(HI_W+2)+:HI_W+2] <=
-              {hi_c3[(2*node+1)*(HI_W+1)-1], hi_c3[2*node*(HI_W+1)+:HI_W+1]}
-              + {hi_c3[(2*node+2)*(HI_W+1)-1], hi_c3[(2*node+1)*(HI_W+1)+:HI_W+1]};
+          lo_c2[node*(LO_W+2)+:LO_W+2] <= {1'b0, lo_c1[2*node*(LO_W+1)+:LO_W+1]}
+                                        + {1'b0, lo_c1[(2*node+1)*(LO_W+1)+:LO_W+1]};
+          hi_c2[node*(HI_W+2)+:HI_W+2] <=
+              {hi_c1[(2*node+1)*(HI_W+1)-1], hi_c1[2*node*(HI_W+1)+:HI_W+1]}
+              + {hi_c1[(2*node+2)*(HI_W+1)-1], hi_c1[(2*node+1)*(HI_W+1)+:HI_W+1]};
         end
-        lo_c5 <= {1'b0, lo_c4[0+:LO_W+3]} + {1'b0, lo_c4[LO_W+3+:LO_W+3]};
-        hi_c5 <= {hi_c4[HI_W+1], hi_c4[0+:HI_W+2]} + {hi_c4[2*(HI_W+2)-1], hi_c4[HI_W+2+:HI_W+2]};
+        lo_c3 <= {1'b0, lo_c2[0+:LO_W+2]} + {1'b0, lo_c2[LO_W+2+:LO_W+2]};
+        hi_c3 <= {hi_c2[HI_W+1], hi_c2[0+:HI_W+2]} + {hi_c2[2*(HI_W+2)-1], hi_c2[HI_W+2+:HI_W+2]};
       end
 
-      // C6: JOIN
-      wire [     3:0] lo_carry = lo_c5[LO_W+3:LO_W];
-      wire [HI_W+3:0] joined = {hi_c5[HI_W+2], hi_c5} + {{HI_W{1'b0}}, lo_carry};
-      assign dc_sum[comp*DC_W+:DC_W] = {joined[DC_W-LO_W-1:0], lo_c5[LO_W-1:0]};
+      // C4: JOIN
+      wire [     2:0] lo_carry = lo_c3[LO_W+2:LO_W];
+      wire [HI_W+3:0] joined = {hi_c3[HI_W+2], hi_c3} + {{(HI_W + 1) {1'b0}}, lo_carry};
+      assign dc_sum[comp*DC_W+:DC_W] = {joined[DC_W-LO_W-1:0], lo_c3[LO_W-1:0]};
       wire unused_join = ^joined[HI_W+3:DC_W-LO_W];
     end
   endgenerate

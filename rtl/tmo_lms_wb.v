@@ -20,8 +20,8 @@ module tmo_lms_wb #(
     output wire        lms_dc_start,
     input  wire        core_dc_valid,
     input  wire [ 5:0] core_dc_term,
-    input  wire [49:0] core_dc_re,
-    input  wire [49:0] core_dc_im,
+    input  wire [56:0] core_dc_re,        // 8 fractional bits
+    input  wire [56:0] core_dc_im,
     input  wire        core_dc_last,
     // banks
     input  wire [ 1:0] in_bank_lock,
@@ -44,7 +44,9 @@ module tmo_lms_wb #(
   localparam integer ADDR_W = TMO_COEF_ADDR_W;
   localparam integer C_W = TMO_COEF_W;
   localparam integer PAIR_W = 2 * C_W;  // {im, re}
-  localparam integer DC_W = TMO_ADP_DC_W;
+  localparam integer DC_W = TMO_ADP_WB_DC_W;
+  localparam integer DC_FRAC = TMO_ADP_DC_FRAC;
+  localparam integer DT_W = DC_W - DC_FRAC;  // dc >>> 8
   localparam integer DCS_W = C_W + 3;  // dc clamped, still saturates the sum alike
   localparam integer T_W = C_W + 1;  // c plus the rounding constant
   localparam integer U_W = C_W + 1;  // c less its leak
@@ -121,17 +123,20 @@ module tmo_lms_wb #(
   reg [ADDR_W-1:0] p1_term;
   reg [PAIR_W-1:0] p1_c;
   reg [2*DCS_W-1:0] p1_dc;
+  reg [1:0] p1_rb;  // bit 7 of dc, {im, re}
   reg p2_valid;
   reg p2_last;
   reg [ADDR_W-1:0] p2_term;
   reg [PAIR_W-1:0] p2_c;
   reg [2*T_W-1:0] p2_t;
   reg [2*DCS_W-1:0] p2_dc;
+  reg [1:0] p2_rb;
   reg p3_valid;
   reg p3_last;
   reg [ADDR_W-1:0] p3_term;
   reg [2*U_W-1:0] p3_u;
   reg [2*DCS_W-1:0] p3_dc;
+  reg [1:0] p3_rb;
   reg p4_valid;
   reg p4_last;
   reg [ADDR_W-1:0] p4_term;
@@ -145,18 +150,19 @@ module tmo_lms_wb #(
 
   wire take_dc = (wb_q == WB_DC) & core_dc_valid & ~wb_abort;
 
-  // Clamp to S21. Any dc outside it saturates the candidate either way,
-  // because c less its leak stays inside S19.
+  // rnd_s(dc, 8) is taken as dc >>> 8, clamped to S21, with bit 7 of dc added as a carry in
+  // stage 4. Any value outside S21 saturates the candidate either way, because c less its
+  // leak stays inside S19, and the carry cannot turn a clamped value back.
   function [DCS_W-1:0] clamp_dc;
-    input [DC_W-1:0] value;
+    input [DT_W-1:0] value;
     reg fits;
     begin
-      fits = (value[DC_W-1:DCS_W-1] == {(DC_W - DCS_W + 1) {1'b0}}) |
-          (value[DC_W-1:DCS_W-1] == {(DC_W - DCS_W + 1) {1'b1}});
+      fits = (value[DT_W-1:DCS_W-1] == {(DT_W - DCS_W + 1) {1'b0}}) |
+          (value[DT_W-1:DCS_W-1] == {(DT_W - DCS_W + 1) {1'b1}});
       if (fits) begin
         clamp_dc = value[DCS_W-1:0];
       end else begin
-        clamp_dc = {value[DC_W-1], {(DCS_W - 1) {~value[DC_W-1]}}};
+        clamp_dc = {value[DT_W-1], {(DCS_W - 1) {~value[DT_W-1]}}};
       end
     end
   endfunction
@@ -200,8 +206,8 @@ module tmo_lms_wb #(
   wire signed [V_W-1:0] uu_im = {{(V_W - U_W) {p3_u[2*U_W-1]}}, p3_u[2*U_W-1:U_W]};
   wire signed [V_W-1:0] dd_re = {p3_dc[DCS_W-1], p3_dc[DCS_W-1:0]};
   wire signed [V_W-1:0] dd_im = {p3_dc[2*DCS_W-1], p3_dc[2*DCS_W-1:DCS_W]};
-  wire signed [V_W-1:0] v_re = uu_re + dd_re;
-  wire signed [V_W-1:0] v_im = uu_im + dd_im;
+  wire signed [V_W-1:0] v_re = uu_re + dd_re + {{(V_W - 1) {1'b0}}, p3_rb[0]};
+  wire signed [V_W-1:0] v_im = uu_im + dd_im + {{(V_W - 1) {1'b0}}, p3_rb[1]};
 
   // STAGE 5, SATURATION
   wire [V_W-1:0] v_re_q = p4_v[V_W-1:0];
@@ -383,14 +389,17 @@ module tmo_lms_wb #(
   always @(posedge clk) begin
     p1_term <= core_dc_term;
     p1_c    <= store_dc;
-    p1_dc   <= {clamp_dc(core_dc_im), clamp_dc(core_dc_re)};
+    p1_dc   <= {clamp_dc(core_dc_im[DC_W-1:DC_FRAC]), clamp_dc(core_dc_re[DC_W-1:DC_FRAC])};
+    p1_rb   <= {core_dc_im[DC_FRAC-1], core_dc_re[DC_FRAC-1]};
     p2_term <= p1_term;
     p2_c    <= p1_c;
     p2_t    <= {t_im, t_re};
     p2_dc   <= p1_dc;
+    p2_rb   <= p1_rb;
     p3_term <= p2_term;
     p3_u    <= {u_im, u_re};
     p3_dc   <= p2_dc;
+    p3_rb   <= p2_rb;
     p4_term <= p3_term;
     p4_v    <= {v_im, v_re};
     p5_cand <= cand;
@@ -415,6 +424,9 @@ module tmo_lms_wb #(
       end
     end
   end
+
+  // Only bit 7 of the fraction of dc is read.
+  wire unused_fraction = ^{core_dc_re[DC_FRAC-2:0], core_dc_im[DC_FRAC-2:0]};
 
   // A square is never negative, so its sign bit is dropped.
   wire unused_sign = sq_re_full[2*C_W-1] ^ sq_im_full[2*C_W-1];

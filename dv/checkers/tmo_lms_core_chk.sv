@@ -54,6 +54,7 @@ module tmo_lms_core_chk #(
   localparam int FRAMES = 3080;
   localparam int TERMS = CROSS_EN ? 47 : 35;
   localparam int DIV_CLK = TMO_ADP_DIV_CLK;
+  localparam int DC_CLOCKS = TERMS + 16;  // issue of every term and the pipeline behind it
 
   default clocking cb @(posedge clk);
   endclocking
@@ -201,6 +202,16 @@ module tmo_lms_core_chk #(
   a_dc_phase :
   assert property (core_dc_valid |-> state == 3'd4)
   else $error("dc term outside the mapping phase");
+
+  // The terms leave the pipeline one a clock, and the last one a fixed latency after the start.
+  a_dc_burst :
+  assert property (core_dc_valid && !core_dc_last && !lms_abort |=> core_dc_valid || lms_abort)
+  else $error("a gap between dc terms");
+
+  a_dc_clocks :
+  assert property (lms_dc_start && state == 3'd0 && !lms_abort
+                   |-> ##[1:DC_CLOCKS] (core_dc_valid && core_dc_last) || lms_abort)
+  else $error("the mapping ran past %0d clocks", DC_CLOCKS);
 
   // KNOWN VALUES
   a_known :

@@ -105,21 +105,42 @@ package tb_lms_pkg;
     return value;
   endfunction
 
-  // cand = sat_S18(c - ((c + 2^(L-1)) >>> L) + dc), L = max(LEAK_SHIFT, 7)
+  // cand = sat_S18(c - ((c + 2^(L-1)) >>> L) + rnd_s(dc, 8)), L = max(LEAK_SHIFT, 7), dc with
+  // 8 fractional bits
   function automatic longint ref_cand(longint c, longint dc, int leak, ref bit sat);
     int shift = (leak < 7) ? 7 : leak;
     longint rounded = (c + (longint'(1) << (shift - 1))) >>> shift;
-    return sat18(c - rounded + dc, sat);
+    longint change = (dc + 128) >>> 8;
+    return sat18(c - rounded + change, sat);
   endfunction
 
+  // A change in coefficient LSB with a fraction that hits the rounding edges often
   function automatic longint rand_dc(int kind);
+    longint whole;
+    longint fraction;
+    case ($urandom_range(0, 5))
+      0: fraction = 127;
+      1: fraction = 128;
+      2: fraction = 0;
+      3: fraction = 255;
+      default: fraction = longint'($urandom_range(0, 255));
+    endcase
     case (kind)
-      0: return longint'($urandom_range(0, 8191)) - 4096;
-      1: return longint'($urandom_range(0, 262143)) - 131072;
-      2: return longint'($urandom_range(0, 1048575)) - 524288;
-      3: return longint'({$urandom(), $urandom()}) >>> 14;  // anywhere in S50
+      0: whole = longint'($urandom_range(0, 8191)) - 4096;
+      1: whole = longint'($urandom_range(0, 262143)) - 131072;
+      2: whole = longint'($urandom_range(0, 1048575)) - 524288;
+      3: return longint'({$urandom(), $urandom()}) >>> 7;  // anywhere in S57
+      4: begin  // at the S21 clamp of the write-back
+        case ($urandom_range(0, 3))
+          0: whole = 1048575;
+          1: whole = 1048576;
+          2: whole = -1048576;
+          default: whole = -1048577;
+        endcase
+      end
       default: return 0;
     endcase
+    return whole * 256 + fraction;
   endfunction
 
 endpackage

@@ -761,7 +761,7 @@ module tb_tmo_lms #(
     do_reset();
     for (int round = 0; round < rounds; round++) begin
       int leak = (round < 4) ? round * 6 : $urandom_range(0, 31);
-      int kinds = (round % 3 == 0) ? 1 : 3;
+      int kinds = (round % 3 == 0) ? 1 : 4;
       test_single_flow(leak, kinds, $urandom_range(0, 1), 1'b0);
       if (test_errors != 0) break;
     end

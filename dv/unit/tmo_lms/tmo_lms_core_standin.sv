@@ -21,8 +21,8 @@ module tmo_lms_core #(
     input  wire        lms_dc_start,
     output logic       core_dc_valid,
     output logic [ 5:0] core_dc_term,
-    output logic [49:0] core_dc_re,
-    output logic [49:0] core_dc_im,
+    output logic [56:0] core_dc_re,
+    output logic [56:0] core_dc_im,
     output logic       core_dc_last,
     output wire        core_vsat,
     output wire        lms_str_start,
@@ -76,8 +76,8 @@ module tmo_lms_core #(
       core_run_done      <= 1'b0;
       core_dc_valid      <= 1'b0;
       core_dc_term       <= 6'd0;
-      core_dc_re         <= 50'd0;
-      core_dc_im         <= 50'd0;
+      core_dc_re         <= 57'd0;
+      core_dc_im         <= 57'd0;
       core_dc_last       <= 1'b0;
     end else begin
       core_pre_done      <= 1'b0;
@@ -128,8 +128,8 @@ module tmo_lms_core #(
             PH_DC: begin
               core_dc_valid <= 1'b1;
               core_dc_term  <= 6'(term);
-              core_dc_re    <= dc_re[term][49:0];
-              core_dc_im    <= dc_im[term][49:0];
+              core_dc_re    <= dc_re[term][56:0];
+              core_dc_im    <= dc_im[term][56:0];
               core_dc_last  <= term == TERMS - 1;
               term++;
               left = (dc_gap > 0) ? $urandom_range(0, dc_gap) : 0;

@@ -349,7 +349,7 @@ void double_twin(const Block &blk, const std::vector<SampleBasis> &sb, Expect &e
   for (int m = 0; m < 5; ++m) {
     for (int j = 0; j < kOrders; ++j) {
       cd acc = 0;
-      for (int k = j; k < kOrders; ++k) acc += da.wt[k][j] * (a[7 * m + k] / 65536.0) * std::ldexp(1.0, -(14 + ex.al.g[k]));
+      for (int k = j; k < kOrders; ++k) acc += da.wt[k][j] * a[7 * m + k] * std::ldexp(1.0, -(22 + ex.al.g[k]));
       dcd[7 * m + j] = acc;
     }
   }
@@ -358,8 +358,7 @@ void double_twin(const Block &blk, const std::vector<SampleBasis> &sb, Expect &e
       for (int j = 0; j < 4; ++j) {
         cd acc = 0;
         for (int k = kp; k <= 3; ++k) {
-          acc += dc.wt[k - 1][kp - 1] * (a[kAligned + 4 * (k - 1) + j] / 65536.0) *
-                 std::ldexp(1.0, -(14 + ex.cr.g[k - 1]));
+          acc += dc.wt[k - 1][kp - 1] * a[kAligned + 4 * (k - 1) + j] * std::ldexp(1.0, -(22 + ex.cr.g[k - 1]));
         }
         dcd[kAligned + 4 * (kp - 1) + j] = acc;
       }
@@ -498,9 +497,9 @@ void run_block(const Block &blk, Expect &ex) {
     for (int j = 0; j < kOrders; ++j) {
       i128 re = 0, im = 0;
       for (int k = j; k < kOrders; ++k) {
-        const i128 ar = i128(a[7 * m + k].re) >> 16, ai = i128(a[7 * m + k].im) >> 16;
-        re += rnd_s(ex.al.wt[k][j] * ar, 14 + ex.al.g[k]);
-        im += rnd_s(ex.al.wt[k][j] * ai, 14 + ex.al.g[k]);
+        const i128 ar = a[7 * m + k].re, ai = a[7 * m + k].im;
+        re += rnd_s(ex.al.wt[k][j] * ar, 22 + ex.al.g[k]);
+        im += rnd_s(ex.al.wt[k][j] * ai, 22 + ex.al.g[k]);
       }
       ex.dc[7 * m + j] = Cplx{int64_t(re), int64_t(im)};
     }
@@ -511,9 +510,9 @@ void run_block(const Block &blk, Expect &ex) {
         i128 re = 0, im = 0;
         for (int k = kp; k <= 3; ++k) {
           const int t = kAligned + 4 * (k - 1) + j;
-          const i128 ar = i128(a[t].re) >> 16, ai = i128(a[t].im) >> 16;
-          re += rnd_s(ex.cr.wt[k - 1][kp - 1] * ar, 14 + ex.cr.g[k - 1]);
-          im += rnd_s(ex.cr.wt[k - 1][kp - 1] * ai, 14 + ex.cr.g[k - 1]);
+          const i128 ar = a[t].re, ai = a[t].im;
+          re += rnd_s(ex.cr.wt[k - 1][kp - 1] * ar, 22 + ex.cr.g[k - 1]);
+          im += rnd_s(ex.cr.wt[k - 1][kp - 1] * ai, 22 + ex.cr.g[k - 1]);
         }
         ex.dc[kAligned + 4 * (kp - 1) + j] = Cplx{int64_t(re), int64_t(im)};
       }

@@ -80,8 +80,8 @@ module tb_tmo_lms_core;
   wire          core_run_done;
   wire          core_dc_valid;
   wire   [ 5:0] core_dc_term;
-  wire   [49:0] core_dc_re;
-  wire   [49:0] core_dc_im;
+  wire   [56:0] core_dc_re;
+  wire   [56:0] core_dc_im;
   wire          core_dc_last;
   wire          core_vsat;
   wire          lms_str_start;
@@ -261,8 +261,8 @@ module tb_tmo_lms_core;
   end
 
   // COEFFICIENT CHANGE
-  logic [49:0] dc_re_got[64];
-  logic [49:0] dc_im_got[64];
+  logic [56:0] dc_re_got[64];
+  logic [56:0] dc_im_got[64];
   int          dc_count = 0;
   bit          dc_order_ok = 1'b1;
   bit          dc_last_ok = 1'b1;
@@ -423,9 +423,9 @@ module tb_tmo_lms_core;
     check(dc_count == TERMS && dc_order_ok && dc_last_ok, $sformatf(
           "%s %0d dc terms in order with the last flag", tag, dc_count));
     for (int t = 0; t < TERMS; t++) begin
-      bad |= mismatch_note($sformatf("%s dc_re[%0d]", tag, t), sext(64'(dc_re_got[t]), 50),
+      bad |= mismatch_note($sformatf("%s dc_re[%0d]", tag, t), sext(64'(dc_re_got[t]), 57),
                            lms_ref_value(11, 0, t));
-      bad |= mismatch_note($sformatf("%s dc_im[%0d]", tag, t), sext(64'(dc_im_got[t]), 50),
+      bad |= mismatch_note($sformatf("%s dc_im[%0d]", tag, t), sext(64'(dc_im_got[t]), 57),
                            lms_ref_value(12, 0, t));
     end
     check(!bad, {tag, " every dc term"});
