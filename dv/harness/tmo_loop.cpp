@@ -93,6 +93,7 @@ constexpr int kSweepPollClocks = 128;
 constexpr uint64_t kSweepLead = 4096;        // samples from the count read to CAP_START
 constexpr uint64_t kObsRing = 1u << 19;      // observation slots kept for the block predictions
 constexpr int kNormSamples = 65536;          // input samples for the nominal amplifier RMS
+constexpr uint64_t kDriftSlots = 256;        // slots between drift updates
 constexpr double kFullScale = 32768.0;
 
 int64_t sext(uint32_t v, int bits) {
@@ -123,6 +124,14 @@ struct LoopCase {
   std::vector<double> sweep;  // delays of a sweep; empty for the loop
   double sweep_tolerance = 1.0 / 32.0;
   uint64_t clock_limit = 4000000;
+
+  // Drift over the run: linear from zero at the start to the full value
+  // after blocks x drift_block_samples output samples, then held.
+  double drift_knee_db = 0.0;
+  double drift_ampm_deg = 0.0;
+  uint64_t drift_block_samples = 167008;
+  double obs_step_db = 0.0;     // observation gain step
+  double obs_step_block = 0.0;  // at this many nominal blocks into the run
 };
 
 bool read_case(const std::string &path, LoopCase &c) {
@@ -198,6 +207,16 @@ bool read_case(const std::string &path, LoopCase &c) {
       words >> c.sweep_tolerance;
     } else if (key == "clock_limit") {
       words >> c.clock_limit;
+    } else if (key == "pa_drift_knee_db") {
+      words >> c.drift_knee_db;
+    } else if (key == "pa_drift_ampm_deg") {
+      words >> c.drift_ampm_deg;
+    } else if (key == "drift_block_samples") {
+      words >> c.drift_block_samples;
+    } else if (key == "obs_gain_step_db") {
+      words >> c.obs_step_db;
+    } else if (key == "obs_gain_step_block") {
+      words >> c.obs_step_block;
     }
   }
   return true;
@@ -674,8 +693,14 @@ class Loop {
         obs_(make_obs(c, iq)),
         rec_x_(kRecord),
         rec_y_(kRecord),
+        rec_y0_(kRecord),
         obs_ring_(kObsRing) {
-    if (c.amplifier) pa_.reset(new tmo::Amplifier(c.pa));
+    if (c.amplifier) {
+      pa_.reset(new tmo::Amplifier(c.pa));
+      pa0_.reset(new tmo::Amplifier(c.pa));
+    }
+    drift_span_ = double(c.blocks) * double(c.drift_block_samples);
+    obs_step_slot_ = uint64_t(c.obs_step_block * double(c.drift_block_samples));
     dut_.source = [this] { return inputs(); };
     dut_.sink = [this](const StreamOut &out) { take(out); };
   }
@@ -758,6 +783,7 @@ class Loop {
 
     // amplifier and observation
     const uint64_t slot = 2 * (edge - 1);
+    drift(slot);
     uint64_t obs = 0;
     for (int lane = 0; lane < 2; ++lane) {
       if (!pa_ && predict_) {
@@ -768,7 +794,14 @@ class Loop {
       }
       const cplx p = pa_ ? pa_->step(z[size_t(lane)]) : z[size_t(lane)];
       obs_.push(p);
-      if (out.valid) rec_y_[(out_samples_ - 2 + uint64_t(lane)) % kRecord] = p;
+      if (out.valid) {
+        const uint64_t r = (out_samples_ - 2 + uint64_t(lane)) % kRecord;
+        rec_y_[r] = p;
+        if (pa0_) {
+          const cplx x = rec_x_[r];
+          rec_y0_[r] = pa0_->step(cplx(zero_coef_output(int(x.real())), zero_coef_output(int(x.imag()))));
+        }
+      }
     }
     for (int lane = 0; lane < 2; ++lane) {
       int16_t i = 0, q = 0;
@@ -785,6 +818,26 @@ class Loop {
     obs_next_ = obs;
 
     dump_windows();
+  }
+
+  // AMPLIFIER DRIFT AND THE OBSERVATION GAIN STEP
+  void drift(uint64_t slot) {
+    if (pa_ && (case_.drift_knee_db != 0.0 || case_.drift_ampm_deg != 0.0) && slot % kDriftSlots == 0) {
+      const double f = std::min(1.0, double(slot) / drift_span_);
+      pa_->set_drift(f * case_.drift_knee_db, f * case_.drift_ampm_deg);
+      pa0_->set_drift(f * case_.drift_knee_db, f * case_.drift_ampm_deg);
+    }
+    if (case_.obs_step_db != 0.0 && !obs_stepped_ && slot >= obs_step_slot_) {
+      obs_stepped_ = true;
+      obs_.set_gain_db(case_.obs.gain_db + case_.obs_step_db);
+      std::printf("  edge %llu: observation gain steps by %+.2f dB at slot %llu\n", (unsigned long long)dut_.edges(),
+                  case_.obs_step_db, (unsigned long long)slot);
+    }
+  }
+
+  bool step_in_capture(uint64_t start) const {
+    const uint64_t first_slot = 2 * first_edge_ + 2 * (kLatencyClocks - 1) + start;
+    return obs_step_slot_ >= first_slot && obs_step_slot_ < first_slot + uint64_t(tmo::kCapLen);
   }
 
   // Output slot s for zero coefficients, from the input stream
@@ -814,19 +867,27 @@ class Loop {
       }
       std::vector<int16_t> x(2 * kWindow);
       std::vector<double> y(2 * kWindow);
+      std::vector<double> y0(2 * kWindow);
       for (uint64_t n = 0; n < kWindow; ++n) {
         const uint64_t r = (w.start + n) % kRecord;
         x[2 * n] = int16_t(rec_x_[r].real());
         x[2 * n + 1] = int16_t(rec_x_[r].imag());
         y[2 * n] = rec_y_[r].real();
         y[2 * n + 1] = rec_y_[r].imag();
+        y0[2 * n] = rec_y0_[r].real();
+        y0[2 * n + 1] = rec_y0_[r].imag();
       }
       char name[64];
-      std::snprintf(name, sizeof name, "/block_%02d", w.block);
+      std::snprintf(name, sizeof name, "/block_%03d", w.block);
       std::ofstream fx(outdir_ + name + "_x.s16", std::ios::binary);
       fx.write(reinterpret_cast<const char *>(x.data()), std::streamsize(x.size() * sizeof(int16_t)));
       std::ofstream fy(outdir_ + name + "_y.f64", std::ios::binary);
       fy.write(reinterpret_cast<const char *>(y.data()), std::streamsize(y.size() * sizeof(double)));
+      // the amplifier output without predistortion, with the same drift
+      if (pa0_) {
+        std::ofstream fy0(outdir_ + name + "_y0.f64", std::ios::binary);
+        fy0.write(reinterpret_cast<const char *>(y0.data()), std::streamsize(y0.size() * sizeof(double)));
+      }
       ++windows_written_;
     }
   }
@@ -1086,6 +1147,9 @@ class Loop {
           }
           windows_.push_back({done, r.swap + kSettle, false});
           block_clocks.push_back(dut_.edges() - last_edge);
+          if (obs_stepped_ && step_in_capture(r.start)) {
+            std::printf("  block %d: the observation gain step falls inside its capture\n", done);
+          }
           std::printf("  block %2d: %llu clocks, start %llu, swap %llu to bank %d, delay %.4f, error %.2f dB, "
                       "max |c| %.3f, norm %.2f\n",
                       done, (unsigned long long)(dut_.edges() - last_edge), (unsigned long long)r.start,
@@ -1119,6 +1183,13 @@ class Loop {
                 dut_.errors() - dut_.model_mismatches());
     if (obs_.saturated() > 0) {
       std::printf("%s: %ld observation components saturated\n", case_.name.c_str(), obs_.saturated());
+    }
+    if (case_.drift_knee_db != 0.0 || case_.drift_ampm_deg != 0.0 || case_.obs_step_db != 0.0) {
+      std::printf("%s: amplifier knee %+.2f dB and AM/PM %+.2f deg over %d blocks of %llu samples, observation gain "
+                  "%+.2f dB at block %.1f (%s)\n",
+                  case_.name.c_str(), case_.drift_knee_db, case_.drift_ampm_deg, case_.blocks,
+                  (unsigned long long)case_.drift_block_samples, case_.obs_step_db, case_.obs_step_block,
+                  obs_stepped_ ? "applied" : "not reached");
     }
     const bool ok = dut_.errors() == 0 && dut_errors_ == 0 && done == case_.blocks && !adapt_missing_ && !halted &&
                     blocks_predicted_ == done && rejections_predicted_ == rejected;
@@ -1258,7 +1329,11 @@ class Loop {
   Dut &dut_;
   std::string outdir_;
   std::unique_ptr<tmo::Amplifier> pa_;
+  std::unique_ptr<tmo::Amplifier> pa0_;  // same amplifier on the zero-coefficient output
   tmo::ObsPath obs_;
+  double drift_span_ = 1.0;
+  uint64_t obs_step_slot_ = 0;
+  bool obs_stepped_ = false;
   int terms_ = 0;
   bool adapt_missing_ = false;
   bool streaming_ = false;
@@ -1272,6 +1347,7 @@ class Loop {
   std::deque<InFlight> in_flight_;
   std::vector<cplx> rec_x_;
   std::vector<cplx> rec_y_;
+  std::vector<cplx> rec_y0_;
   std::vector<uint32_t> obs_ring_;  // observation words by slot
   std::vector<Window> windows_;
   long windows_written_ = 0;

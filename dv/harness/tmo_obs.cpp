@@ -78,6 +78,12 @@ void ObsPath::set_delay(double delay) {
   taps_ = fd_taps(delay - double(whole_), params_.half_taps, params_.kaiser_beta, &first_);
 }
 
+void ObsPath::set_gain_db(double gain_db) {
+  params_.gain_db = gain_db;
+  const double amplitude = std::pow(10.0, (params_.level_dbfs + gain_db) / 20.0) * kFullScale;
+  scale_ = std::polar(amplitude / params_.ref_rms, params_.phase_deg * kPi / 180.0);
+}
+
 void ObsPath::push(cplx p) {
   hist_[pushed_ % kHistory] = p;
   ++pushed_;

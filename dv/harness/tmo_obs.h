@@ -33,6 +33,9 @@ class ObsPath {
   void set_delay(double delay);
   double delay() const { return params_.delay; }
 
+  // Gain of the receiver from the next slot on; the noise floor stays.
+  void set_gain_db(double gain_db);
+
   // Input of the next slot
   void push(cplx p);
   uint64_t pushed() const { return pushed_; }

@@ -21,7 +21,13 @@ cplx fir_step(std::vector<cplx> &hist, const std::vector<cplx> &taps, cplx in) {
 
 Amplifier::Amplifier(const AmplifierParams &params) : params_(params) {
   drive_ = std::pow(10.0, -params_.backoff_db / 20.0) / (std::pow(10.0, params_.level_dbfs / 20.0) * kFullScale);
+  set_drift(0.0, 0.0);
   reset();
+}
+
+void Amplifier::set_drift(double knee_db, double ampm_deg) {
+  knee_ = std::pow(10.0, knee_db / 20.0);
+  ampm_rad_ = (params_.ampm_deg + ampm_deg) * kPi / 180.0;
 }
 
 void Amplifier::reset() {
@@ -30,10 +36,10 @@ void Amplifier::reset() {
 }
 
 cplx Amplifier::memoryless(cplx v) const {
-  const double a = std::abs(v);
+  const double a = std::abs(v) / knee_;
   const double p = params_.smoothness;
   const double am = 1.0 / std::pow(1.0 + std::pow(a, 2.0 * p), 1.0 / (2.0 * p));
-  const double pm = params_.ampm_deg * kPi / 180.0 * a * a / (1.0 + a * a);
+  const double pm = ampm_rad_ * a * a / (1.0 + a * a);
   return v * am * std::polar(1.0, pm);
 }
 

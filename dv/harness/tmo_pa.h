@@ -30,12 +30,18 @@ class Amplifier {
   // AM/AM and AM/PM alone, for a sample in knee units
   cplx memoryless(cplx v) const;
 
+  // Slow drift: the knee moves by knee_db and the AM/PM at saturation by
+  // ampm_deg. The small-signal gain stays one.
+  void set_drift(double knee_db, double ampm_deg);
+
   double drive() const { return drive_; }
   const AmplifierParams &params() const { return params_; }
 
  private:
   AmplifierParams params_;
   double drive_ = 0.0;  // input LSB to knee units
+  double knee_ = 1.0;   // saturation amplitude in nominal knee units
+  double ampm_rad_ = 0.0;
   std::vector<cplx> pre_hist_;
   std::vector<cplx> post_hist_;
 };
