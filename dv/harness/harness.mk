@@ -107,7 +107,7 @@ ADAPT_BLOCKS ?= 20
 ADAPT_CASES  := adapt_1c adapt_4c
 DELAY_CASES  := delay_1c delay_4c
 
-.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop
+.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop longrun longrun-steady longrun-rtl
 
 # About a minute each on the RTL, both carrier layouts side by side. The two
 # share one Verilator build, so the test run takes them in one make, one
@@ -157,3 +157,30 @@ adapt-short: $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop $(ADAPT_CASES:%=$(LOOP_BUILD)/%.
 delay: $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop $(DELAY_CASES:%=$(LOOP_BUILD)/%.s16)
 	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/$(LOOP_DUT)/tmo_loop --dut $(LOOP_DUT) \
 	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) $(LOOP_FLAGS) $(DELAY_CASES)
+
+# LONG RUNS, outside CI
+# 500 blocks from zero coefficients on the bit-true model, with the amplifier
+# drifting and one observation gain step, both carrier layouts side by side.
+# Every block from the 21st on must meet both targets and COEF_NORM must not
+# rise over the second half. Ten to twenty minutes, depending on the load.
+LONGRUN_CASES        := longrun_1c longrun_4c
+LONGRUN_STEADY_CASES := longrun_steady_1c longrun_steady_4c
+LONGRUN_RTL_CASES    := longrun_rtl_1c longrun_rtl_4c
+LONGRUN_FLAGS        := --every-from 21 --drop-windows
+
+longrun: $(LOOP_BUILD)/model/tmo_loop $(LONGRUN_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/model/tmo_loop --dut model \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 25 $(LONGRUN_FLAGS) $(LOOP_FLAGS) $(LONGRUN_CASES)
+
+# The same without the amplifier drift, to tell the engine's own trend from
+# the amplifier's.
+longrun-steady: $(LOOP_BUILD)/model/tmo_loop $(LONGRUN_STEADY_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/model/tmo_loop --dut model \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 25 $(LONGRUN_FLAGS) $(LOOP_FLAGS) \
+	  $(LONGRUN_STEADY_CASES)
+
+# The same over 100 blocks with the Verilator build in lockstep with the
+# model, which compares every output sample and every block's results.
+longrun-rtl: $(LOOP_BUILD)/rtl/tmo_loop $(LONGRUN_RTL_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/rtl/tmo_loop --dut rtl \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 10 $(LONGRUN_FLAGS) $(LOOP_FLAGS) $(LONGRUN_RTL_CASES)

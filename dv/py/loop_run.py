@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import contextlib
 import io
 import os
@@ -28,6 +29,13 @@ def tail(path, lines):
     return text[-lines:]
 
 
+def measure(metric_args):
+    out = io.StringIO()
+    with contextlib.redirect_stdout(out):
+        code = adapt_metrics.main(metric_args)
+    return code, out.getvalue()
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Run closed-loop and delay cases side by side and judge them")
     parser.add_argument("cases", nargs="+")
@@ -41,6 +49,10 @@ def main(argv=None):
     parser.add_argument("--no-lockstep", action="store_true", help="do not step the model beside the RTL")
     parser.add_argument("--tag", default="", help="suffix of the run folders")
     parser.add_argument("--arm-signal", help="VPI name of the capture arm pulse, for the lockstep model")
+    parser.add_argument("--every-from", type=int, help="long run: every block from this one on meets the targets")
+    parser.add_argument("--print-every", type=int, default=1, help="rows of the block table printed")
+    parser.add_argument("--drop-windows", action="store_true",
+                        help="remove the measurement windows once they are measured, keeping block 0 and the last")
     args = parser.parse_args(argv)
 
     runs = []
@@ -71,24 +83,42 @@ def main(argv=None):
         time.sleep(0.2)
     finished = [(name, case, rundir, proc.returncode, ends[name]) for name, case, rundir, proc, _, _ in runs]
 
+    # The block windows of the cases are measured side by side too.
+    jobs = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, len(finished))) as pool:
+        for name, case, rundir, code, seconds in finished:
+            keys = case_keys(case)
+            if "sweep" in keys:
+                continue
+            blocks = args.blocks if args.blocks is not None else int(keys.get("blocks", ["20"])[0])
+            metric_args = [rundir, "--carriers", keys["carriers"][0], "--blocks", str(blocks),
+                           "--nmse-max", str(args.nmse_max), "--acpr-gain", str(args.acpr_gain),
+                           "--print-every", str(args.print_every)]
+            if args.every_from is not None:
+                metric_args += ["--every-from", str(args.every_from)]
+            jobs[name] = pool.submit(measure, metric_args)
+        results = {name: job.result() for name, job in jobs.items()}
+
     passed = failed = 0
     for name, case, rundir, code, seconds in finished:
         print("==== %s on the %s: exit %d, %.1f s wall" % (name, args.dut, code, seconds))
         for line in tail(os.path.join(rundir, "run.log"), LOG_TAIL):
             print(line)
         ok = code == 0
-        keys = case_keys(case)
-        if "sweep" not in keys:
-            blocks = args.blocks if args.blocks is not None else int(keys.get("blocks", ["20"])[0])
-            out = io.StringIO()
-            with contextlib.redirect_stdout(out):
-                metric_code = adapt_metrics.main([rundir, "--carriers", keys["carriers"][0], "--blocks", str(blocks),
-                                                  "--nmse-max", str(args.nmse_max),
-                                                  "--acpr-gain", str(args.acpr_gain)])
-            print(out.getvalue(), end="")
+        if name in results:
+            metric_code, text = results[name]
+            print(text, end="")
             with open(os.path.join(rundir, "metrics.log"), "w") as f:
-                f.write(out.getvalue())
+                f.write(text)
             ok = ok and metric_code == 0
+        if args.drop_windows:
+            found = adapt_metrics.find_blocks(rundir)
+            for block, stem in found.items():
+                if block in (0, max(found, default=0)):
+                    continue
+                for suffix in ("_x.s16", "_y.f64", "_y0.f64"):
+                    if os.path.exists(stem + suffix):
+                        os.remove(stem + suffix)
         with open(os.path.join(rundir, "result"), "w") as f:
             f.write("PASS\n" if ok else "FAIL\n")
         if ok:
