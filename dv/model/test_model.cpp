@@ -125,53 +125,69 @@ void test_envelope() {
 }
 
 // PRODUCTS AND ROUNDING
-// Each real product keeps its bits above bit 9 (floor), p_re = k1 - k3, p_im = k1 + k2.
+// Each real product drops two LSBs (floor), p_re = k1 - k3, p_im = k1 + k2.
 void test_products() {
   Coef c;
   c.c = -70001;
   c.d = 45678;
   Cplx p = term_product(10615, -5838, c);
-  CHECK_EQ(p.re, -465227);
-  CHECK_EQ(p.im, 872594);
+  CHECK_EQ(p.re, -119098113);
+  CHECK_EQ(p.im, 223384451);
 
-  // k1 = 10 >>> 10 = 0, k2 = 12 >>> 10 = 0, k3 = -6 >>> 10 = -1
+  // k1 = 10 >>> 2 = 2, k2 = 12 >>> 2 = 3, k3 = -6 >>> 2 = -2
   c.c = 5;
   c.d = -7;
   p = term_product(-1, 3, c);
-  CHECK_EQ(p.re, 1);
-  CHECK_EQ(p.im, 0);
+  CHECK_EQ(p.re, 4);
+  CHECK_EQ(p.im, 5);
 
   // extremes: a = 2^17 - 1, b = -2^17
   c.c = -131072;
   c.d = 131071;
   p = term_product(131071, -131072, c);
   CHECK_EQ(p.re, 0);
-  CHECK_EQ(p.im, 33554176);
+  CHECK_EQ(p.im, 8589869056LL);
   p = term_product(-131072, -131072, c);
-  CHECK_EQ(p.re, 33554304);
-  CHECK_EQ(p.im, 128);
+  CHECK_EQ(p.re, 8589901824LL);
+  CHECK_EQ(p.im, 32768);
 
-  // q = acc >>> 9, up on rem > 256 or on rem == 256 with q odd
+  // a = b = c = d = -2^17: k1 = k3 = 2^33, so p_re cancels and p_im = 2^33
+  c.c = -131072;
+  c.d = -131072;
+  p = term_product(-131072, -131072, c);
+  CHECK_EQ(p.re, 0);
+  CHECK_EQ(p.im, 8589934592LL);
+
+  // a = 1, b = 2, c = 1, d = 4: (ad + bc) / 4 = 1.5, but both floors give p_im = 0
+  c.c = 1;
+  c.d = 4;
+  p = term_product(1, 2, c);
+  CHECK_EQ(p.re, -2);
+  CHECK_EQ(p.im, 0);
+
+  // q = acc >>> 17, up on rem > 2^16 or on rem == 2^16 with q odd
   bool sat = false;
-  CHECK_EQ(round_even(256, &sat), 0);
-  CHECK_EQ(round_even(768, &sat), 2);
-  CHECK_EQ(round_even(767, &sat), 1);
-  CHECK_EQ(round_even(257, &sat), 1);
-  CHECK_EQ(round_even(255, &sat), 0);
-  CHECK_EQ(round_even(-256, &sat), 0);
-  CHECK_EQ(round_even(-768, &sat), -2);
-  CHECK_EQ(round_even(-257, &sat), -1);
-  CHECK_EQ(round_even(-255, &sat), 0);
-  CHECK_EQ(round_even(-512, &sat), -1);
+  CHECK_EQ(round_even(65536, &sat), 0);
+  CHECK_EQ(round_even(196608, &sat), 2);
+  CHECK_EQ(round_even(196607, &sat), 1);
+  CHECK_EQ(round_even(65537, &sat), 1);
+  CHECK_EQ(round_even(65535, &sat), 0);
+  CHECK_EQ(round_even(-65536, &sat), 0);
+  CHECK_EQ(round_even(-196608, &sat), -2);
+  CHECK_EQ(round_even(-65537, &sat), -1);
+  CHECK_EQ(round_even(-65535, &sat), 0);
+  CHECK_EQ(round_even(-131072, &sat), -1);
+  CHECK_EQ(round_even(4294901759LL, &sat), 32767);
+  CHECK_EQ(round_even(-4295032832LL, &sat), -32768);
   CHECK_EQ(sat, 0);
-  CHECK_EQ(round_even(16777471, &sat), 32767);
+  CHECK_EQ(round_even(4294901760LL, &sat), 32767);
   CHECK_EQ(sat, 1);
   sat = false;
-  CHECK_EQ(round_even(-16777473, &sat), -32768);
+  CHECK_EQ(round_even(-4295032833LL, &sat), -32768);
   CHECK_EQ(sat, 1);
   sat = false;
-  CHECK_EQ(round_even(2147483647LL, &sat), 32767);
-  CHECK_EQ(round_even(-2147483648LL, &sat), -32768);
+  CHECK_EQ(round_even((int64_t(1) << 39) - 1, &sat), 32767);
+  CHECK_EQ(round_even(-(int64_t(1) << 39), &sat), -32768);
 }
 
 // ZERO COEFFICIENTS: y = round_half_even(x / 2) * 2, then the gain
@@ -263,8 +279,8 @@ void test_two_terms() {
   CHECK_EQ(t.basis[1].im, -5838);
   CHECK_EQ(t.basis[4].re, 843);
   CHECK_EQ(t.basis[4].im, -464);
-  CHECK_EQ(t.acc.re, 2638171);  // 12345 * 256 - 465227 - 56922
-  CHECK_EQ(t.acc.im, -974654);  // -6789 * 256 + 872594 - 109264
+  CHECK_EQ(t.acc.re, 675371705LL);  // 12345 * 2^16 - 119098113 - 14572102
+  CHECK_EQ(t.acc.im, -249510877LL);  // -6789 * 2^16 + 223384451 - 27971424
   CHECK_EQ(t.y.re, 5153);
   CHECK_EQ(t.y.im, -1904);
   CHECK_EQ(t.out.re, 7214);
@@ -274,8 +290,8 @@ void test_two_terms() {
 
 // WORST CASE
 // x = -32768 - 32768j, every power saturated (P = 2^18 - 1), every coefficient
-// -131072 + 131071j. Five order-0 terms give p = 33554304 + 128j and 42 terms
-// of order 1 and up give p = 16777152 + 64j.
+// -131072 + 131071j. Five order-0 terms give p = 8589901824 + 32768j and 42
+// terms of order 1 and up give p = 4294950912 + 16384j.
 void test_worst_case() {
   BlockModel m;
   m.init(true, false);
@@ -284,8 +300,8 @@ void test_worst_case() {
   m.edge(false, 0, false, true, false, 0);
   for (int b = 0; b < 3; ++b) m.edge(true, beat(-32768, -32768, -32768, -32768), false, true, false, 0);
   const BeatTrace &t = m.accepted();
-  CHECK_EQ(t.lane[1].acc.re, 864023296LL);
-  CHECK_EQ(t.lane[1].acc.im, -8385280LL);
+  CHECK_EQ(t.lane[1].acc.re, 221189963776LL);
+  CHECK_EQ(t.lane[1].acc.im, -2146631680LL);
   CHECK_EQ(t.lane[1].y.re, 32767);
   CHECK_EQ(t.lane[1].y.im, -16378);  // -16377.5, a tie to the even value
   CHECK_EQ(t.lane[1].cnv_sat, 1);

@@ -57,7 +57,7 @@ Envelope envelope(int64_t i, int64_t q, uint32_t shift_reg) {
 // BASIS AND ROUNDING
 int64_t basis_component(int64_t x, int64_t p) { return sat_signed(asr(x * p, kBasisShift), 18, nullptr); }
 
-// three multiplies, each product cut to S27 before the recombination
+// three multiplies, each product floored to S35 before the recombination
 Cplx term_product(int64_t a, int64_t b, const Coef &coef) {
   const int64_t c = coef.c;
   const int64_t d = coef.d;
@@ -141,7 +141,7 @@ void Datapath::sample(SampleTrace &t, const BeatSettings &s, const Bank &bank, b
     t.acc.im += p.im;
   }
 
-  // The sum stays below 2^31 for any input, so a wider one is a model fault.
+  // The sum stays below 2^39 for any coefficients and input, so a wider one is a model fault.
   const int64_t acc_lim = int64_t(1) << (kAccBits - 1);
   if (t.acc.re >= acc_lim || t.acc.re < -acc_lim || t.acc.im >= acc_lim || t.acc.im < -acc_lim) std::abort();
 
