@@ -1015,16 +1015,16 @@ void test_flush_timing() {
 }
 
 // ORDER AGAINST THE TAIL LEFT BY A SYNC RULE
-// A sits 2^63 - 10 past L and B 121 after it, so B is behind L and the rule at
-// t+3 drops it. A push P = L + 100 passes against B, the tail at the start of
-// its check, and fails against A, the tail left by the rule, also when the
-// rule acts at its verdict edge.
+// A sits 2^62 - 10 past L and B 121 after it, so after a backward sync to L
+// B is beyond the FAR limit and the rule at t+3 drops it. A push P = L + 100
+// accepted at t to t+2 is compared with A, the last host entry the rule
+// keeps, and one accepted at t+3 with A, the last entry held then.
 void test_order_rule_tail() {
   for (int delay = 0; delay <= 3; ++delay) {
     QueueBench b;
     b.edges(10);
     const uint64_t load = b.q.count() - 1000;
-    const uint64_t a = load + (uint64_t(1) << 63) - 10;
+    const uint64_t a = load + uint64_t(kMaxLead) - 10;
     host_entry(b, a, 1);
     host_entry(b, a + 121, 1);
     b.load = load;
@@ -1032,8 +1032,15 @@ void test_order_rule_tail() {
     CHECK_EQ(b.in.sync_moved, 1);
     b.edges(delay);
     CHECK_EQ(b.q.host_push(0, load + 100), kRejNone);  // accepted at t + delay
-    CHECK_EQ(b.q.check().tail, a + 121 - (delay == 3 ? 121 : 0));
-    b.edges(kPushClk);
+    CHECK_EQ(b.q.check().in_sync, delay < 3 ? 1 : 0);
+    CHECK_EQ(b.q.check().has_tail, delay < 3 ? 0 : 1);
+    int late = 0;
+    for (int k = 0; k < kPushClk; ++k) {
+      b.edge();
+      late += b.ev().late;
+    }
+    CHECK_EQ(late, delay < 3 ? 1 : 0);
+    CHECK_EQ(b.q.check().tail, a);
     CHECK_EQ(b.ev().host_verdict, 1);
     CHECK_EQ(b.ev().host_ok, 0);
     CHECK_EQ(b.q.last_reject(), kRejOrder);
@@ -1055,7 +1062,32 @@ void test_order_rule_tail() {
     CHECK_EQ(b.q.entries(), 1);
   }
 
-  // a revert moved to L + 64 by the rule is the tail for a push at L + 65
+  // the entries held at the accept edge are not compared while a sync check
+  // runs: X lies before P by d, but the rule drops X beyond the limit
+  {
+    QueueBench b;
+    b.edges(10);
+    const uint64_t x = b.q.count() + uint64_t(kMaxLead) - 50;
+    host_entry(b, x, 1);
+    const uint64_t load = b.q.count() - 100;
+    b.load = load;
+    b.edge(true, true);  // t
+    b.edge();
+    CHECK_EQ(b.q.host_push(0, load + 100), kRejNone);
+    CHECK_EQ(dist(load + 100, x) < 0, 1);
+    b.edge();  // t + 2
+    CHECK_EQ(b.q.entries(), 1);
+    b.edge();  // t + 3, the rule
+    CHECK_EQ(b.ev().late, 1);
+    CHECK_EQ(b.q.check().has_tail, 0);
+    b.edge();
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.entries(), 1);
+    CHECK_EQ(b.q.queue().front().idx, load + 100);
+  }
+
+  // a revert moved to L + 64 by the rule is not compared, and a push that
+  // passes LEAD joins behind it
   {
     QueueBench b;
     b.edges(10);
@@ -1064,14 +1096,215 @@ void test_order_rule_tail() {
     b.load = 100;
     b.edge(true, true);  // t
     b.edge();
-    CHECK_EQ(b.q.host_push(0, 165), kRejNone);  // in order with the revert at 86
-    CHECK_EQ(b.q.check().rule_order, 0);
+    CHECK_EQ(b.q.host_push(0, 170), kRejNone);
     b.edges(2);  // t + 3
-    CHECK_EQ(b.q.check().rule_order, 1);
+    CHECK_EQ(b.ev().revert_moved, 1);
+    CHECK_EQ(b.q.check().has_tail, 0);
     b.edge();
-    CHECK_EQ(b.ev().host_ok, 0);
-    CHECK_EQ(b.q.last_reject(), kRejLead);  // LEAD comes first
-    CHECK_EQ(b.q.queue().front().idx, 164);
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.entries(), 2);
+    CHECK_EQ(b.q.queue()[0].idx, 164);
+    CHECK_EQ(b.q.queue()[1].idx, 170);
+  }
+}
+
+// FAR
+// A push is accepted only with 64 <= d(idx, C) <= 2^62.
+int verdict_at(uint64_t start, uint64_t lead) {
+  QueueBench b;
+  b.load = start;
+  b.edge(true, true);
+  b.edges(kSyncClk);
+  const uint64_t count = b.q.count();
+  b.q.host_push(1, count + lead);
+  b.edges(kPushClk);
+  CHECK_EQ(b.ev().host_verdict, 1);
+  return b.ev().host_ok ? kRejNone : b.ev().reject_code;
+}
+
+void test_far_lead() {
+  const uint64_t limit = uint64_t(kMaxLead);
+  const uint64_t starts[3] = {1000, 0xFFFFFFF0ull, ~uint64_t(0) - 100};  // plain, low-half carry, counter wrap
+  for (uint64_t start : starts) {
+    CHECK_EQ(verdict_at(start, 64), kRejNone);
+    CHECK_EQ(verdict_at(start, limit - 1), kRejNone);
+    CHECK_EQ(verdict_at(start, limit), kRejNone);
+    CHECK_EQ(verdict_at(start, limit + 1), kRejFar);
+    CHECK_EQ(verdict_at(start, limit + 0xFFFFFFFFull), kRejFar);
+    CHECK_EQ(verdict_at(start, (uint64_t(1) << 63) - 1), kRejFar);
+    CHECK_EQ(verdict_at(start, uint64_t(1) << 63), kRejLead);
+    CHECK_EQ(verdict_at(start, ~uint64_t(0)), kRejLead);
+  }
+
+  // FAR before ORDER, with the count held still by gaps
+  {
+    QueueBench b;
+    b.edges(10);
+    const uint64_t c = b.q.count();
+    const uint64_t idx[3] = {c + limit, c + limit + 1, c + limit - 1};
+    const int expected[3] = {kRejNone, kRejFar, kRejOrder};
+    for (int i = 0; i < 3; ++i) {
+      CHECK_EQ(b.q.host_push(1, idx[i]), kRejNone);
+      for (int k = 0; k < kPushClk; ++k) b.edge(false);
+      CHECK_EQ(b.ev().host_verdict, 1);
+      CHECK_EQ(b.ev().host_ok ? kRejNone : b.ev().reject_code, expected[i]);
+    }
+    CHECK_EQ(b.q.entries(), 1);
+  }
+
+  // FULL before FAR
+  {
+    QueueBench b;
+    b.edges(10);
+    for (int i = 0; i < kQueueDepth; ++i) host_entry(b, 1000 + 2 * uint64_t(i), 1);
+    CHECK_EQ(b.q.host_push(1, b.q.count() + limit + 5), kRejNone);
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().reject_code, kRejFull);
+  }
+
+  // the reason reaches SWAP_STATUS 12:10 with SLVERR
+  {
+    BlockModel m;
+    m.init(true, false);
+    int reason = 0;
+    idle(m, 1);
+    CHECK_EQ(push(m, m.count() + limit + 3, 1, &reason), kRespSlverr);
+    CHECK_EQ(reason, kRejFar);
+    CHECK_EQ((m.swap_status() >> 10) & 7u, uint32_t(kRejFar));
+    CHECK_EQ(m.ingress().entries(), 0);
+  }
+
+  // a backward sync leaves an entry exactly 2^62 ahead of L (kept) or one more (dropped)
+  for (int past = 0; past <= 1; ++past) {
+    QueueBench b;
+    b.edges(10);
+    const uint64_t x = b.q.count() + limit - 100;
+    host_entry(b, x, 1);
+    b.load = x - limit - uint64_t(past);
+    b.edge(true, true);
+    CHECK_EQ(b.in.sync_moved, 1);
+    b.edges(kSyncClk);
+    CHECK_EQ(b.ev().sync_check_end, 1);
+    CHECK_EQ(b.ev().late, past);
+    CHECK_EQ(b.q.entries(), 1 - past);
+  }
+
+  // a flush during the check leaves T, even when it removes that entry
+  for (int gap = 1; gap <= 2; ++gap) {
+    QueueBench b;
+    b.edges(10);
+    const uint64_t t = b.q.count() + limit - 10;
+    host_entry(b, t, 1);
+    CHECK_EQ(b.q.host_push(0, t + uint64_t(gap)), kRejNone);
+    b.q.request_flush_host();
+    b.edge();
+    CHECK_EQ(b.ev().flushed, 1);
+    CHECK_EQ(b.q.entries(), 0);
+    b.edges(2);
+    CHECK_EQ(b.ev().host_verdict, 1);
+    CHECK_EQ(b.ev().host_ok, gap == 2 ? 1 : 0);
+    if (gap == 1) CHECK_EQ(b.ev().reject_code, kRejOrder);
+    CHECK_EQ(b.q.entries(), gap == 2 ? 1 : 0);
+  }
+  {
+    QueueBench b;
+    b.edges(10);
+    host_entry(b, b.q.count() + 1000, 1);
+    CHECK_EQ(b.q.host_push(0, b.q.count() + limit + 1), kRejNone);
+    b.q.request_flush_host();
+    b.edges(kPushClk);
+    CHECK_EQ(b.ev().reject_code, kRejFar);
+    CHECK_EQ(b.q.entries(), 0);
+  }
+}
+
+// A SECOND SYNC IN A RESTARTED HOST CHECK ends it with SYNC at the next edge
+void test_sync_end() {
+  // the first sync is held in a gap and moves the count at s = 12, so a
+  // second one can come at s + 1
+  for (int second = 1; second <= 3; ++second) {
+    QueueBench b;
+    b.edges(10);
+    CHECK_EQ(b.q.host_push(1, 500), kRejNone);  // accepted at 10
+    b.load = 1000;
+    b.edge(false, true);  // 11, held
+    b.edge(true, false);  // s = 12
+    CHECK_EQ(b.in.sync_moved, 1);
+    CHECK_EQ(b.ev().push_restarted, 1);
+    CHECK_EQ(b.q.check().restarts, 1);
+    b.load = 3000;
+    for (int k = 1; k < second; ++k) b.edge();
+    b.edge(true, true);  // s2 = s + second
+    CHECK_EQ(b.in.sync_moved, 1);
+    CHECK_EQ(b.ev().push_restarted, 0);
+    if (second < 3) {
+      CHECK_EQ(b.ev().host_verdict, 0);
+      CHECK_EQ(b.q.push_busy(), 1);
+      CHECK_EQ(b.q.locks()[1], 1);
+      b.edge();  // s2 + 1
+      CHECK_EQ(b.q.edges(), uint64_t(12 + second + 1));
+      CHECK_EQ(b.ev().host_verdict, 1);
+      CHECK_EQ(b.ev().host_ok, 0);
+      CHECK_EQ(b.ev().reject_code, kRejPushSync);
+      CHECK_EQ(b.q.last_reject(), kRejPushSync);
+      CHECK_EQ(b.q.locks()[1], 0);
+    } else {
+      // a sync at the verdict edge leaves the verdict alone: LEAD against 1002
+      CHECK_EQ(b.ev().host_verdict, 1);
+      CHECK_EQ(b.ev().reject_code, kRejLead);
+    }
+    CHECK_EQ(b.q.entries(), 0);
+  }
+
+  // SYNC ends the check whatever FULL would say
+  {
+    QueueBench b;
+    b.edges(10);
+    for (int i = 0; i < kQueueDepth; ++i) host_entry(b, 1000 + 2 * uint64_t(i), 1);
+    CHECK_EQ(b.q.host_push(1, 2000), kRejNone);
+    b.load = 100;
+    b.edge(false, true);
+    b.edge(true, false);
+    b.load = 300;
+    b.edge(true, true);
+    b.edge();
+    CHECK_EQ(b.ev().host_verdict, 1);
+    CHECK_EQ(b.ev().reject_code, kRejPushSync);
+  }
+
+  // a revert push still restarts at every sync
+  {
+    QueueBench b;
+    b.edges(10);
+    b.q.engine_push(1, 0, true);
+    for (int k = 0; k < 3; ++k) {
+      b.load = 1000 * uint64_t(k + 1);
+      b.edge(true, true);
+      CHECK_EQ(b.ev().push_restarted, 1);
+      b.edge(true, false);
+    }
+    b.edges(2);
+    CHECK_EQ(b.ev().engine_ok, 1);
+    CHECK_EQ(b.q.queue().front().idx, 3000 + 2 + 66);
+  }
+
+  // each push gets its own restart
+  {
+    QueueBench b;
+    b.edges(10);
+    CHECK_EQ(b.q.host_push(1, 5000), kRejNone);
+    b.load = 4000;
+    b.edge(true, true);
+    b.edges(3);
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.host_push(0, 6000), kRejNone);
+    CHECK_EQ(b.q.check().restarts, 0);
+    b.load = 4500;
+    b.edge(true, true);
+    CHECK_EQ(b.ev().push_restarted, 1);
+    b.edges(3);
+    CHECK_EQ(b.ev().host_ok, 1);
+    CHECK_EQ(b.q.entries(), 2);
   }
 }
 
@@ -1246,6 +1479,8 @@ int main() {
   test_sync_rule();
   test_flush_timing();
   test_order_rule_tail();
+  test_far_lead();
+  test_sync_end();
   test_swap_status_window();
   test_sync_after_reset();
   test_revert_and_flush();

@@ -45,26 +45,33 @@ int Ingress::engine_entries() const {
 // PUSH CHECK
 // A revert push carries no index. It gets C + 66 from the count its check
 // starts or restarts against, so it passes LEAD by construction.
-void Ingress::start_check(const SwapEntry &e) {
+// T is the last entry held now, unless a sync check is running. Then T is the
+// last host entry that its rule keeps, and it is taken when the rule acts.
+void Ingress::start_check(const SwapEntry &e, int restarts) {
   check_.busy = true;
   check_.entry = e;
   if (e.src == kSrcRevert) check_.entry.idx = count_ + uint64_t(kRevertLead);
   check_.count = count_;
   check_.had_entry = !queue_.empty();
-  check_.tail = queue_.empty() ? 0 : queue_.back().idx;
-  check_.rule_order = false;
+  check_.in_sync = sync_pending_;
+  check_.has_tail = !sync_pending_ && !queue_.empty();
+  check_.tail = check_.has_tail ? queue_.back().idx : 0;
+  check_.restarts = restarts;
+  check_.sync_end = false;
   check_.start_edge = edge_no_;
   check_.verdict_edge = edge_no_ + kPushClk;
 }
 
-// Verdict from the state in the clock before the verdict edge, except that a
-// sync rule acting at the verdict edge leaves the tail that ORDER also sees
+// Verdict from the state in the clock before the verdict edge. A sync rule
+// acting at the verdict edge has already given T.
 int Ingress::verdict(bool full_before) const {
+  if (check_.sync_end) return kRejPushSync;
   if (full_before) return kRejFull;
-  if (dist(check_.entry.idx, check_.count) < kMinLead) return kRejLead;
+  const int64_t lead = dist(check_.entry.idx, check_.count);
+  if (lead < kMinLead) return kRejLead;
+  if (lead > kMaxLead) return kRejFar;
   if (check_.had_entry && check_.entry.src == kSrcRevert) return kRejOrder;
-  if (check_.had_entry && dist(check_.entry.idx, check_.tail) < kMinGap) return kRejOrder;
-  if (check_.rule_order) return kRejOrder;
+  if (check_.has_tail && dist(check_.entry.idx, check_.tail) < kMinGap) return kRejOrder;
   return kRejNone;
 }
 
@@ -121,11 +128,14 @@ void Ingress::flush_engine() {
 }
 
 // SYNC RULE
+// A host entry stays only when it could be pushed against L.
 void Ingress::end_sync_check() {
   bool revert_moved = false;
   for (const SwapEntry &e : queue_) revert_moved = revert_moved || e.src == kSrcRevert;
   const int64_t host_lead = revert_moved ? kMinLead + kMinGap : kMinLead;
   std::deque<SwapEntry> kept;
+  bool host_kept = false;
+  uint64_t last_host = 0;
   for (SwapEntry e : queue_) {
     bool drop = false;
     if (e.src == kSrcEngine) {
@@ -133,12 +143,17 @@ void Ingress::end_sync_check() {
     } else if (e.src == kSrcRevert) {
       e.idx = sync_load_ + uint64_t(kMinLead);
     } else {
-      drop = dist(e.idx, sync_load_) < host_lead;
+      const int64_t lead = dist(e.idx, sync_load_);
+      drop = lead < host_lead || lead > kMaxLead;
     }
     if (drop) {
       events_.late += 1;
     } else {
       kept.push_back(e);
+      if (e.src == kSrcHost) {
+        host_kept = true;
+        last_host = e.idx;
+      }
     }
   }
   queue_ = kept;
@@ -146,14 +161,16 @@ void Ingress::end_sync_check() {
   events_.sync_check_end = true;
   sync_pending_ = false;
 
-  // A push in check, whose verdict is at this edge or a later one, sees the
-  // tail left here in its ORDER test as well.
-  if (check_.busy && !queue_.empty() && dist(check_.entry.idx, queue_.back().idx) < kMinGap) {
-    check_.rule_order = true;
+  // a push that started inside this check compares with the last host entry kept
+  if (check_.busy && check_.in_sync) {
+    check_.has_tail = host_kept;
+    check_.tail = last_host;
   }
 }
 
-// A push in check when a sync moves the count at a later edge, before its verdict
+// A push in check when a sync moves the count at a later edge, before its
+// verdict. A host push restarts once, and a second such sync ends it with
+// SYNC at the next edge.
 void Ingress::sync_moves_push() {
   if (!check_.busy) return;
   SwapEntry e = check_.entry;
@@ -162,7 +179,12 @@ void Ingress::sync_moves_push() {
     events_.engine_cancelled = true;
     return;
   }
-  start_check(e);
+  if (e.src == kSrcHost && check_.restarts > 0) {
+    check_.sync_end = true;
+    check_.verdict_edge = edge_no_ + 1;
+    return;
+  }
+  start_check(e, check_.restarts + 1);
   events_.push_restarted = true;
 }
 

@@ -11,6 +11,7 @@ namespace tmo {
 // QUEUE CONSTANTS
 constexpr int kQueueDepth = 4;
 constexpr int64_t kMinLead = 64;
+constexpr int64_t kMaxLead = int64_t(1) << 62;
 constexpr int64_t kMinGap = 2;
 constexpr int64_t kRevertLead = kMinLead + kMinGap;  // index of a revert push past its check count
 constexpr int kDrainClk = 20;
@@ -19,7 +20,7 @@ constexpr int kSyncClk = 3;
 constexpr int kTxonHist = 512;  // power of two above the 258-sample line
 
 enum Source { kSrcHost = 0, kSrcEngine = 1, kSrcRevert = 2 };
-enum Reject { kRejNone = 0, kRejFull = 1, kRejLead = 2, kRejOrder = 3, kRejBusy = 4 };
+enum Reject { kRejNone = 0, kRejFull = 1, kRejLead = 2, kRejOrder = 3, kRejBusy = 4, kRejFar = 5, kRejPushSync = 6 };
 
 // signed distance a - b modulo 2^64
 inline int64_t dist(uint64_t a, uint64_t b) { return int64_t(a - b); }
@@ -34,10 +35,13 @@ struct SwapEntry {
 struct PushCheck {
   bool busy = false;
   SwapEntry entry;
-  uint64_t count = 0;  // running count after the start edge
-  bool had_entry = false;
-  uint64_t tail = 0;
-  bool rule_order = false;  // too close to the tail left by a sync rule during the check
+  uint64_t count = 0;       // running count after the start edge
+  bool had_entry = false;   // queue not empty after the start edge
+  bool in_sync = false;     // a sync check was running at the start edge
+  bool has_tail = false;    // T exists
+  uint64_t tail = 0;        // T, the entry that ORDER compares with
+  int restarts = 0;         // restarts of a host push by syncs
+  bool sync_end = false;    // a second restart ended the check with SYNC
   uint64_t start_edge = 0;
   uint64_t verdict_edge = 0;
 };
@@ -112,7 +116,7 @@ class Ingress {
   uint64_t edges() const { return edge_no_; }
 
  private:
-  void start_check(const SwapEntry &e);
+  void start_check(const SwapEntry &e, int restarts = 0);
   int verdict(bool full_before) const;
   void end_sync_check();
   void sync_moves_push();
