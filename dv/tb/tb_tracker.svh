@@ -121,7 +121,8 @@ class tb_tracker;
     if (check_pending && cycle >= check_end) begin
       check_pending = 1'b0;
       for (int i = queue_idx.size() - 1; i >= 0; i--) begin
-        if (tb_dist(queue_idx[i], check_load) < TMO_MIN_LEAD) begin
+        if (tb_dist(queue_idx[i], check_load) < TMO_MIN_LEAD ||
+            tb_dist(queue_idx[i], check_load) > 64'sh4000_0000_0000_0000) begin
           queue_idx.delete(i);
           queue_bank.delete(i);
           ev_late++;
