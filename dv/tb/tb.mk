@@ -16,8 +16,8 @@ TB_MODEL     := $(addprefix $(TB_ROOT)/dv/model/, \
 
 # TESTS AND BUILDS
 TB_TESTS := regs rw_same swap_odd swap_wrap push_order sync_jump sync_reload \
-  sync_in_check flush_far order_rule sync_gap shadow_write sat_bfg worst_sum sat_cnt \
-  bypass latency txon reset_mid random adp_own adp_txon adp_bypass adp_gap adp_sync \
+  sync_in_check flush_far order_rule far_push far_order push_syncs sync_gap shadow_write \
+  sat_bfg worst_sum sat_cnt cnv_cancel bypass latency txon reset_mid random adp_own adp_txon adp_bypass adp_gap adp_sync \
   adp_zero adp_low
 TB_TESTS_REDUCED := regs latency random
 TB_SEED := 1

@@ -363,6 +363,185 @@ class tb_test_worst_sum extends tb_test;
 
 endclass
 
+// Large carry-save rows that cancel, and rounding ties, checked against the
+// specification's arithmetic as well as the model
+class tb_test_cnv_cancel extends tb_test;
+
+  localparam longint unsigned PowSat = 262143;  // P_k saturated at U18
+
+  int coef_re[TMO_TERMS_MAX];
+  int coef_im[TMO_TERMS_MAX];
+  int bank;
+
+  function new(tb_env env);
+    super.new(env, "cnv_cancel");
+  endfunction
+
+  function int order_of(int term);
+    if (term < TMO_ALIGNED) return term % (TMO_ORDERS + 1);
+    return (term - TMO_ALIGNED) / 4 + 1;
+  endfunction
+
+  // Basis of one component once the history holds five equal samples and
+  // every power is saturated
+  function longint basis(int x, int k);
+    if (k == 0) return longint'(x) * 4;
+    return (longint'(x) * longint'(PowSat)) >>> 17;
+  endfunction
+
+  function bit [15:0] sat16(longint v, ref bit sat);
+    if (v > 32767) begin
+      sat = 1'b1;
+      return 16'h7FFF;
+    end
+    if (v < -32768) begin
+      sat = 1'b1;
+      return 16'h8000;
+    end
+    return 16'(v);
+  endfunction
+
+  // Stage 19 to stage 31 at unit gain, from the specification
+  function bit [31:0] expected_lane(int xi, int xq, ref bit cnv_sat, ref bit out_sat);
+    longint acc_re;
+    longint acc_im;
+    longint a;
+    longint b;
+    longint c;
+    longint d;
+    longint k1;
+    longint k2;
+    longint k3;
+    longint q;
+    longint rem;
+    longint y[2];
+    bit [15:0] o[2];
+    acc_re = longint'(xi) * 65536;
+    acc_im = longint'(xq) * 65536;
+    for (int term = 0; term < env.terms(); term++) begin
+      a = basis(xi, order_of(term));
+      b = basis(xq, order_of(term));
+      c = coef_re[term];
+      d = coef_im[term];
+      k1 = (c * (a + b)) >>> 2;
+      k2 = (a * (d - c)) >>> 2;
+      k3 = (b * (c + d)) >>> 2;
+      acc_re += k1 - k3;
+      acc_im += k1 + k2;
+    end
+    for (int part = 0; part < 2; part++) begin
+      q   = (part == 0 ? acc_re : acc_im) >>> 17;
+      rem = (part == 0 ? acc_re : acc_im) - q * 131072;
+      if (rem > 65536 || (rem == 65536 && q[0])) q++;
+      y[part] = longint'(shortint'(sat16(q, cnv_sat)));
+      o[part] = sat16(2 * y[part], out_sat);
+    end
+    return {o[1], o[0]};
+  endfunction
+
+  // Coefficients of one order alternate between +(re, im) and -(re, im), so
+  // with equal bases every pair cancels up to the floors of its products. An
+  // odd one out gets zero.
+  function void pair_order(int k, int re, int im);
+    int seen;
+    int last;
+    seen = 0;
+    last = -1;
+    for (int term = 0; term < env.terms(); term++) begin
+      if (order_of(term) != k) continue;
+      coef_re[term] = seen % 2 == 0 ? re : -re;
+      coef_im[term] = seen % 2 == 0 ? im : -im;
+      last = term;
+      seen++;
+    end
+    if (seen % 2 == 1) begin
+      coef_re[last] = 0;
+      coef_im[last] = 0;
+    end
+  endfunction
+
+  task run_case(int xi, int xq, string what);
+    longint unsigned fires;
+    bit [31:0] lane;
+    shortint out_i;
+    shortint out_q;
+    bit cnv_sat;
+    bit out_sat;
+    longint unsigned checks;
+    cnv_sat = 1'b0;
+    out_sat = 1'b0;
+    lane = expected_lane(xi, xq, cnv_sat, out_sat);
+    out_i = lane[15:0];
+    out_q = lane[31:16];
+    $display("%s: %s, x = %0d %0d j, expected %0d %0d j, cnv_sat %0d out_sat %0d", name, what, xi, xq,
+             out_i, out_q, cnv_sat, out_sat);
+
+    stop_traffic();
+    tick(TMO_DRAIN_CLK + 10);
+    for (int term = 0; term < env.terms(); term++) set_coef(bank, term, coef_re[term], coef_im[term]);
+    env.stream.data_mode = TB_DATA_CONST;
+    env.stream.const_sample = {16'(xq), 16'(xi)};
+    fires = env.trk.fires;
+    push_expect(1'(bank), count() + 100, TB_OKAY, {what, ": swap"});
+    start_traffic();
+    wait_fires(fires + 1, what);
+    tick(TMO_LATENCY + 2 * TMO_TAPS + 4);
+    checks = env.sb.field_checks;
+    env.sb.field_mask  = 64'hFFFF_FFFF_FFFF_FFFF;
+    env.sb.field_value = {lane, lane};
+    env.sb.field_check = 1'b1;
+    tick(60);
+    env.sb.field_check = 1'b0;
+    if (env.sb.field_checks - checks < 40) env.sb.intent({what, ": too few outputs were checked"});
+    bank = 1 - bank;
+  endtask
+
+  virtual task body();
+    stop_traffic();
+    write_reg(TMO_REG_SHIFT, 32'hFF_FFFF);
+    env.stream.gap_pct = 0;
+    env.stream.burst_gap_permille = 0;
+    env.stream.txon_mode = TB_TXON_HIGH;
+    bank = 1;
+
+    // a = b = c = d = -2^17 on two order-0 terms: k1 = k3 = 2^33 and p_re = 0.
+    // Two more order-0 terms take most of p_im back, and the order-1 to
+    // order-6 rows of about 2^32 cancel in pairs.
+    foreach (coef_re[term]) begin
+      coef_re[term] = 0;
+      coef_im[term] = 0;
+    end
+    for (int k = 1; k <= TMO_ORDERS; k++) pair_order(k, 131071, 131071);
+    coef_re[0] = -131072;
+    coef_im[0] = -131072;
+    coef_re[7] = -131072;
+    coef_im[7] = -131072;
+    coef_re[14] = 131071;
+    coef_im[14] = 131071;
+    coef_re[21] = 131071;
+    coef_im[21] = 131071;
+    run_case(-32768, -32768, "rows at full scale that cancel");
+
+    // Coefficients in multiples of four make every product exact, so the
+    // pairs cancel exactly and acc = x << 16: ties on I and Q, q even and
+    // positive, q odd and negative, then q even and negative, q odd and positive
+    for (int k = 0; k <= TMO_ORDERS; k++) pair_order(k, 131068, 4);
+    run_case(32765, -32765, "ties with q even positive and q odd negative");
+    for (int k = 0; k <= TMO_ORDERS; k++) pair_order(k, -65536, 131068);
+    run_case(-32767, 32763, "ties with q even negative and q odd positive");
+
+    // With b_k = 65533 and odd coefficients every pair of order 1 and up
+    // leaves -1 in the imaginary part from its floors, so Q falls below the
+    // tie while I = 32767 rounds up to 16384 and saturates at the output
+    for (int k = 0; k <= TMO_ORDERS; k++) pair_order(k, k == 0 ? 0 : 131071, k == 0 ? 0 : 131071);
+    run_case(32767, 32767, "floors of the products below a tie");
+
+    drain();
+    expect_status(TMO_ST_SAT_OUT, 1'b1, "SAT_OUT from 32767 rounded up");
+  endtask
+
+endclass
+
 // Saturation counters at the convolution output and at the output
 class tb_test_sat_cnt extends tb_test;
 
@@ -373,8 +552,35 @@ class tb_test_sat_cnt extends tb_test;
   virtual task body();
     tb_axil_op op;
     longint unsigned fires;
-    stop_traffic();
+    longint unsigned beats;
+    drain();
+    write_reg(TMO_REG_SAT_CNV, 32'h0);
+    write_reg(TMO_REG_SAT_OUT, 32'h0);
     write_reg(TMO_REG_STATUS, 32'hFFFF_FFFF);
+
+    // Zero coefficients and I = 32767 give y = 16384 and w = 32768, which
+    // saturates at the output at a gain of one. Q = -32768 gives w = -32768
+    // and does not.
+    env.stream.data_mode = TB_DATA_CONST;
+    env.stream.const_sample = {16'h8000, 16'h7FFF};
+    env.stream.gap_pct = 15;
+    env.stream.txon_mode = TB_TXON_HIGH;
+    beats = env.trk.beats;
+    start_traffic();
+    tick(TMO_LATENCY + 8);
+    env.sb.field_mask  = 64'hFFFF_FFFF_FFFF_FFFF;
+    env.sb.field_value = {16'h8000, 16'h7FFF, 16'h8000, 16'h7FFF};
+    env.sb.field_check = 1'b1;
+    tick(200);
+    drain();
+    env.sb.field_check = 1'b0;
+    beats = env.trk.beats - beats;
+    expect_reg(TMO_REG_SAT_OUT, 32'hFFFF_FFFF, 32'(2 * beats),
+               "SAT_OUT counts both lanes of 32767 at zero coefficients");
+    expect_reg(TMO_REG_SAT_CNV, 32'hFFFF_FFFF, 32'h0, "no SAT_CNV at zero coefficients");
+    expect_status(TMO_ST_SAT_OUT, 1'b1, "STATUS.SAT_OUT at zero coefficients");
+    expect_status(TMO_ST_SAT_CNV, 1'b0, "STATUS.SAT_CNV clear at zero coefficients");
+    write_reg(TMO_REG_SAT_OUT, 32'h0);
 
     // identity plus about two times x gives 1.5 x at the convolution output
     set_coef(1, 0, 131071, 0);
@@ -660,6 +866,9 @@ function automatic tb_test tb_make_test(string name, tb_env env);
   tb_test_sync_in_check sync_in_check;
   tb_test_flush_far flush_far;
   tb_test_order_rule order_rule;
+  tb_test_far_push far_push;
+  tb_test_far_order far_order;
+  tb_test_push_syncs push_syncs;
   tb_test_sync_gap sync_gap;
   tb_test_shadow_write shadow_write;
   tb_test_regs regs;
@@ -667,6 +876,7 @@ function automatic tb_test tb_make_test(string name, tb_env env);
   tb_test_sat_bfg sat_bfg;
   tb_test_worst_sum worst_sum;
   tb_test_sat_cnt sat_cnt;
+  tb_test_cnv_cancel cnv_cancel;
   tb_test_bypass bypass;
   tb_test_latency latency;
   tb_test_txon txon;
@@ -706,6 +916,18 @@ function automatic tb_test tb_make_test(string name, tb_env env);
       order_rule = new(env);
       return order_rule;
     end
+    "far_push": begin
+      far_push = new(env);
+      return far_push;
+    end
+    "far_order": begin
+      far_order = new(env);
+      return far_order;
+    end
+    "push_syncs": begin
+      push_syncs = new(env);
+      return push_syncs;
+    end
     "sync_gap": begin
       sync_gap = new(env);
       return sync_gap;
@@ -733,6 +955,10 @@ function automatic tb_test tb_make_test(string name, tb_env env);
     "sat_cnt": begin
       sat_cnt = new(env);
       return sat_cnt;
+    end
+    "cnv_cancel": begin
+      cnv_cancel = new(env);
+      return cnv_cancel;
     end
     "bypass": begin
       bypass = new(env);

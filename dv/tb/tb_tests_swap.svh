@@ -1,5 +1,9 @@
 // Directed tests of the swap queue, the sample counter and sync.
 
+localparam integer TB_SWAP_REJ_FAR = 5;
+localparam integer TB_SWAP_REJ_SYNC = 6;
+localparam longint unsigned TB_MAX_LEAD = 64'h4000_0000_0000_0000;
+
 // Swaps landing on either lane, with the count even and then odd
 class tb_test_swap_odd extends tb_test;
 
@@ -565,11 +569,11 @@ class tb_test_order_rule extends tb_test;
     super.new(env, "order_rule");
   endfunction
 
-  // A sits 2^63 - 10 past the load value L and B 121 after it, so B is behind
-  // L and the rule at t+3 drops it. A push at L + 100 passes against B, the
-  // tail at the start of its check, and fails against A, the tail that the
-  // rule leaves. Accepted at t, its verdict falls on the rule's edge and sees
-  // that tail too.
+  // A sits 2^62 - 10 past the load value L and B 121 after it, so after a
+  // backward sync to L B lies beyond the FAR limit and the rule at t+3 drops
+  // it. A push at L + 100 accepted at t to t+2 is compared with A, the last
+  // host entry that the rule keeps, and one accepted at t+3 with A, the last
+  // entry held then.
   virtual task body();
     tb_axil_op op;
     longint unsigned start;
@@ -584,8 +588,8 @@ class tb_test_order_rule extends tb_test;
     for (int delay = 0; delay <= TMO_SYNC_CLK; delay++) begin
       start = count();
       load = start - 1000;
-      far_entry = load + 64'h7FFF_FFFF_FFFF_FFF6;
-      push_expect(1'b1, far_entry, TB_OKAY, "entry half the counter ahead");
+      far_entry = load + TB_MAX_LEAD - 10;
+      push_expect(1'b1, far_entry, TB_OKAY, "entry a quarter of the counter ahead");
       push_expect(1'b1, far_entry + 121, TB_OKAY, "entry that the sync rule drops");
       write64(TMO_REG_SWAP_IDX_LO, load + 100);
       set_sync_load(load);
@@ -608,10 +612,230 @@ class tb_test_order_rule extends tb_test;
       expect_reason(TMO_REJ_ORDER, $sformatf(
                     "ORDER against the tail the rule left, delay %0d", delay));
       expect_entries(1, "the far entry alone");
-      expect_status(TMO_ST_SWAP_LATE, 1'b1, "SWAP_LATE for the entry behind the load value");
+      expect_status(TMO_ST_SWAP_LATE, 1'b1, "SWAP_LATE for the entry beyond the limit");
       write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
       expect_entries(0, "flush of the far entry");
     end
+    tick(20);
+  endtask
+
+endclass
+
+// Pushes at the FAR limit and past it, at plain, carrying and wrapping
+// counts, and the sync rule at the limit
+class tb_test_far_push extends tb_test;
+
+  function new(tb_env env);
+    super.new(env, "far_push");
+  endfunction
+
+  task flush_all(string what);
+    write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
+    expect_entries(0, what);
+  endtask
+
+  // The count holds still while the traffic is stopped
+  task limits_at(longint unsigned load, string where);
+    longint unsigned start;
+    set_sync_load(load);
+    start_traffic();
+    sync_on_next_beat();
+    stop_traffic();
+    tick(2 * TMO_SYNC_CLK);
+    start = count();
+    push_expect(1'b1, start + TB_MAX_LEAD, TB_OKAY, {"push exactly 2^62 ahead, ", where});
+    push_expect(1'b0, start + TB_MAX_LEAD + 1, TB_SLVERR, {"push 2^62 + 1 ahead, ", where});
+    expect_reason(TB_SWAP_REJ_FAR, {"FAR ahead of ORDER, ", where});
+    expect_status(TMO_ST_SWAP_REJECTED, 1'b1, {"SWAP_REJECTED for FAR, ", where});
+    push_expect(1'b0, start + TB_MAX_LEAD - 1, TB_SLVERR, {"push one behind the entry at the limit, ", where
+                });
+    expect_reason(TMO_REJ_ORDER, {"ORDER one behind the entry at the limit, ", where});
+    expect_entries(1, {"the entry at the limit alone, ", where});
+    flush_all({"flush of the entry at the limit, ", where});
+    push_expect(1'b0, start + TB_MAX_LEAD + 64'hFFFF_FFFF, TB_SLVERR, {"push 2^62 + 2^32 - 1 ahead, ",
+                where});
+    expect_reason(TB_SWAP_REJ_FAR, {"FAR with a full lower half, ", where});
+    push_expect(1'b0, start + 64'h7FFF_FFFF_FFFF_FFFF, TB_SLVERR, {"push 2^63 - 1 ahead, ", where});
+    expect_reason(TB_SWAP_REJ_FAR, {"FAR at 2^63 - 1, ", where});
+    push_expect(1'b0, start + 64'h8000_0000_0000_0000, TB_SLVERR, {"push 2^63 ahead, ", where});
+    expect_reason(TMO_REJ_LEAD, {"LEAD at 2^63, which reads as behind, ", where});
+    push_expect(1'b1, start + 64, TB_OKAY, {"push 64 ahead after the refusals, ", where});
+    flush_all({"flush after the refusals, ", where});
+  endtask
+
+  virtual task body();
+    longint unsigned start;
+    longint unsigned entry;
+    stop_traffic();
+    env.stream.gap_pct = 0;
+    env.stream.burst_gap_permille = 0;
+    start_traffic();
+    tick(10);
+
+    limits_at(64'd5000, "count near zero");
+    limits_at(64'h0000_0000_FFFF_FFC0, "lower half about to carry");
+    limits_at(64'hFFFF_FFFF_FFFF_FFC0, "limit across the counter wrap");
+    limits_at(64'hBFFF_FFFF_FFFF_FFF0, "limit just past the wrap");
+
+    // FULL before FAR
+    start = count();
+    for (int i = 0; i < 4; i++)
+      push_expect(1'(i % 2), start + 200 + 64'(2 * i), TB_OKAY, "entry of a full queue");
+    push_expect(1'b1, start + TB_MAX_LEAD + 7, TB_SLVERR, "far push into a full queue");
+    expect_reason(TMO_REJ_FULL, "FULL ahead of FAR");
+    flush_all("flush of the full queue");
+
+    // A backward sync leaves an entry exactly 2^62 ahead of L, which stays,
+    // or one sample more, which the rule drops and counts as late
+    for (int past = 0; past <= 1; past++) begin
+      write_reg(TMO_REG_STATUS, 32'h1 << TMO_ST_SWAP_LATE);
+      start = count();
+      entry = start + TB_MAX_LEAD - 100;
+      push_expect(1'b1, entry, TB_OKAY, "entry 2^62 - 100 ahead");
+      set_sync_load(entry - TB_MAX_LEAD - 64'(past));
+      start_traffic();
+      sync_on_next_beat();
+      tick(2 * TMO_SYNC_CLK);
+      stop_traffic();
+      expect_entries(1 - past, $sformatf("entry 2^62 + %0d ahead of the load value", past));
+      expect_status(TMO_ST_SWAP_LATE, 1'(past), $sformatf(
+                    "SWAP_LATE for an entry 2^62 + %0d ahead of the load value", past));
+      flush_all("flush after the backward sync");
+    end
+    tick(20);
+  endtask
+
+endclass
+
+// The pushes of the case in which the queue lost its order, now refused FAR,
+// and a far tail flushed just before a push
+class tb_test_far_order extends tb_test;
+
+  function new(tb_env env);
+    super.new(env, "far_order");
+  endfunction
+
+  virtual task body();
+    longint unsigned start;
+    longint unsigned load;
+    longint unsigned far_entry;
+    longint unsigned fires;
+    tb_axil_op op;
+    stop_traffic();
+    load_bank(1);
+    env.stream.gap_pct = 0;
+    env.stream.burst_gap_permille = 0;
+    start_traffic();
+    tick(10);
+    stop_traffic();
+
+    // A at L + 2^63 - 10 and B 121 after it, pushed 1000 samples after L
+    start = count();
+    load = start - 1000;
+    far_entry = load + 64'h7FFF_FFFF_FFFF_FFF6;
+    push_expect(1'b1, far_entry, TB_SLVERR, "entry half the counter ahead");
+    expect_reason(TB_SWAP_REJ_FAR, "FAR for the entry half the counter ahead");
+    push_expect(1'b1, far_entry + 121, TB_SLVERR, "entry 121 after it");
+    expect_reason(TB_SWAP_REJ_FAR, "FAR for the entry after it");
+    expect_entries(0, "neither far entry joined");
+
+    // after the backward sync a push near the new count joins and fires
+    set_sync_load(load);
+    start_traffic();
+    sync_on_next_beat();
+    tick(2 * TMO_SYNC_CLK);
+    stop_traffic();
+    start = count();
+    push_expect(1'b1, start + 100, TB_OKAY, "push near the new count");
+    push_expect(1'b0, start + 102, TB_OKAY, "push on the next beat");
+    fires = env.trk.fires;
+    start_traffic();
+    wait_fires(fires + 2, "the two entries near the new count");
+    stop_traffic();
+    expect_entries(0, "queue empty after the swaps");
+
+    // A tail at the limit, flushed by the last write before the push: the
+    // push one sample after it is compared with nothing and joins
+    start = count();
+    push_expect(1'b0, start + TB_MAX_LEAD - 1, TB_OKAY, "tail one sample below the limit");
+    push_expect(1'b1, start + TB_MAX_LEAD, TB_SLVERR, "push one after the tail");
+    expect_reason(TMO_REJ_ORDER, "ORDER one after the far tail");
+    env.host.zero_wait_pct = 100;
+    write64(TMO_REG_SWAP_IDX_LO, start + TB_MAX_LEAD);
+    write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
+    wr(TMO_REG_SWAP_PUSH, 32'h1, op);
+    env.host.zero_wait_pct = 50;
+    expect_resp(op, TB_OKAY, "push at the limit right after the flush of the tail");
+    expect_entries(1, "the push at the limit alone");
+    push_expect(1'b0, start + TB_MAX_LEAD + 2, TB_SLVERR, "push two after the entry at the limit");
+    expect_reason(TB_SWAP_REJ_FAR, "FAR two after the entry at the limit");
+    write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
+    expect_entries(0, "flush of the entry at the limit");
+    tick(20);
+  endtask
+
+endclass
+
+// A second sync that moves the count in a restarted host check ends it with SYNC
+class tb_test_push_syncs extends tb_test;
+
+  function new(tb_env env);
+    super.new(env, "push_syncs");
+  endfunction
+
+  virtual task body();
+    tb_axil_op op;
+    int latency;
+    longint unsigned moves;
+    stop_traffic();
+    env.stream.gap_pct = 0;
+    env.stream.burst_gap_permille = 0;
+    write_latency_measure(latency);
+    start_traffic();
+    tick(10);
+
+    // first sync at e + delay, the second two edges later, both loading L
+    for (int delay = 1; delay < TMO_PUSH_CLK; delay++) begin
+      set_sync_load(count() + 100000);
+      write64(TMO_REG_SWAP_IDX_LO, count() + 100500);
+      moves = env.trk.moves;
+      env.host.zero_wait_pct = 100;
+      op = post_write(TMO_REG_SWAP_PUSH, 32'h1);
+      if (latency + delay > 1) tick(latency + delay - 1);
+      env.stream.sync_beat_next = 1'b1;
+      while (env.stream.sync_beat_next) tick();
+      env.stream.sync_beat_next = 1'b1;
+      wait_op(op);
+      env.host.zero_wait_pct = 50;
+      if (env.trk.moves != moves + 2)
+        env.sb.intent($sformatf("%0d syncs moved the count, meant two", env.trk.moves - moves));
+      else if (env.trk.last_move_cycle != op.accept_cycle + 64'(delay + 2))
+        env.sb.intent($sformatf(
+                      "the second sync moved the count at edge %0d, meant %0d",
+                      env.trk.last_move_cycle,
+                      op.accept_cycle + 64'(delay + 2)
+                      ));
+      expect_resp(op, TB_SLVERR, $sformatf("push with two syncs in its check, delay %0d", delay));
+      expect_reason(TB_SWAP_REJ_SYNC, $sformatf("SYNC after the second sync, delay %0d", delay));
+      stop_traffic();
+      expect_entries(0, "nothing joined");
+      start_traffic();
+      tick(10);
+    end
+
+    // one sync alone still restarts the check, and the push joins
+    set_sync_load(count() + 200000);
+    write64(TMO_REG_SWAP_IDX_LO, count() + 200500);
+    env.host.zero_wait_pct = 100;
+    op = post_write(TMO_REG_SWAP_PUSH, 32'h1);
+    if (latency > 0) tick(latency);
+    env.stream.sync_beat_next = 1'b1;
+    wait_op(op);
+    env.host.zero_wait_pct = 50;
+    expect_resp(op, TB_OKAY, "push with one sync in its check");
+    stop_traffic();
+    expect_entries(1, "the restarted push joined");
+    write_reg(TMO_REG_SWAP_CTRL, 32'h1 << TMO_SWP_CTRL_FLUSH);
     tick(20);
   endtask
 
