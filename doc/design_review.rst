@@ -113,15 +113,16 @@ Second reading
      - A count-moving sync drops every engine entry, since the engine
        restarts its block anyway. SWAP_CTRL.FLUSH removes the host's
        entries.
-     - flush_far (``make test_tb``), test_unit_in, test_unit_lms
+     - flush_far, far_push, far_order (``make test_tb``), test_unit_in,
+       test_unit_lms
    * - S2
      - A push whose distance check is running when a sync moves the count
        passes against the old count and enters already late. Firing needs
        equality, so it blocks the queue until the counter wraps.
      - high
      - A count-moving sync restarts any push check against the new count.
-     - sync_in_check (``make test_tb``), nmse_sync (``make nmse``),
-       test_unit_in
+     - sync_in_check, order_rule, push_syncs (``make test_tb``), nmse_sync
+       (``make nmse``), test_unit_in
    * - S3
      - Clearing the adaptation enable after a halt flushes the revert swap,
        so the set that broke the error bound stays on air.

@@ -130,11 +130,27 @@ flush_far     a backward sync strands a host entry far ahead, a push near the   
               head take effect and removes the next one, and FLUSH accepted
               at the edge where the head fires lets both take effect, since
               the second fires at the flush edge
-order_rule    entries A at L + 2^63 - 10 and B 121 after it, then a                S2
-              backward sync to L that drops B at t+3; a push at L + 100
-              accepted at t, t+1, t+2 or t+3 is refused ORDER against A, the
-              tail that the rule leaves, also when the rule acts at its
-              verdict edge
+order_rule    entries A at L + 2^62 - 10 and B 121 after it, then a                S2
+              backward sync to L that drops B at t+3 as beyond the FAR limit
+              (SWAP_LATE); a push at L + 100 accepted at t, t+1, t+2 or t+3
+              is refused ORDER against A, the last host entry that the rule
+              keeps, also when the rule acts at its verdict edge
+far_push      pushes exactly 2^62 ahead (accepted) and 2^62 + 1 ahead (SLVERR,     S1
+              FAR, also ahead of ORDER) at a count near zero, with the lower
+              half about to carry and across the counter wrap; FAR at
+              2^62 + 2^32 - 1 and 2^63 - 1 ahead, LEAD at 2^63; FULL ahead of
+              FAR; a backward sync that leaves an entry exactly 2^62 ahead of
+              the load value (kept) or one more (dropped, SWAP_LATE)
+far_order     the pushes of the case in which the queue lost its order (A at       S1
+              L + 2^63 - 10 and B 121 after it) are refused FAR, and pushes
+              near the count after a backward sync to L join and fire; a
+              tail just below the limit refuses a push one after it (ORDER),
+              and the same push joins when a FLUSH is the last write before
+              it
+push_syncs    a second sync that moves the count two edges after the one          S2
+              that restarted a host push ends it with SLVERR and reason SYNC,
+              with the first sync one and two edges after the accept edge;
+              one sync alone restarts the push, which joins
 sync_gap      a pulse in a gap clock applies to the next beat (COUNT_LO and        S4
               COUNT_HI), two pulses before one beat take the SYNC_LOAD value
               of the beat, a held pulse and a beat pulse apply once, a level
@@ -151,10 +167,20 @@ sat_bfg       full-scale peaks at shift 15 saturate the powers and count in     
               15, clears in mid-traffic, random shifts
 worst_sum     every coefficient and basis at the extreme of the real part          S5
               gives I at positive full scale (and negative for the opposite
-              signs, and for the opposite corner), never a wrap of the tree
-sat_cnt       SAT_CNV with a coefficient near two, SAT_OUT at gain near four,      R6
-              lanes zeroed by tx_on and TX_EN still counted, counter clears
-              meeting counted lanes
+              signs, and for the opposite corner), never a wrap of the sum
+sat_cnt       zero coefficients and an input I of 32767 saturate at the output     R6, C4
+              (SAT_OUT counts both lanes of every beat, no SAT_CNV), SAT_CNV
+              with a coefficient near two, SAT_OUT at gain near four, lanes
+              zeroed by tx_on and TX_EN still counted, counter clears meeting
+              counted lanes
+cnv_cancel    constant corner inputs with every power saturated, and the           C1
+              output checked against the specification's arithmetic computed
+              in the test as well as against the model: a = b = c = d = -2^17
+              on two terms (k1 = k3 = 2^33) with the other rows of about
+              2^32 to 2^33 cancelling; ties with q even and odd, positive and
+              negative, after rows that cancel exactly; pairs whose product
+              floors leave -1 each, so that Q falls below its tie while I
+              rounds up to 16384 and saturates at the output
 bypass        bypass toggled every few clocks in traffic, TX_EN, gain and          --
               shift changed with it
 latency       32 clocks in bank 0, bank 1 and bypass, with no gaps, single         --
@@ -297,6 +323,11 @@ Not covered here
   none of review cases R3, R4, R5, R7 and S3 is tested at the top yet.
 * The NMSE target against the double-precision model runs in the C++ harness,
   not here.
+* A flush inside a host push check cannot be made at the top level, because
+  the slave accepts one write at a time and the response of a push waits for
+  its verdict. ``far_order`` puts the flush on the last write before the push.
+  The flush inside the check is run only in the model's self-test
+  (``make model-test``).
 * A saturation counter reaching 2^32 - 1 is not reached in simulation time.
 * The reset of one clock domain alone does not apply, because the block has
   one clock and one reset.
