@@ -147,7 +147,7 @@ far_order     the pushes of the case in which the queue lost its order (A at    
               tail just below the limit refuses a push one after it (ORDER),
               and the same push joins when a FLUSH is the last write before
               it
-push_syncs    a second sync that moves the count two edges after the one          S2
+push_syncs    a second sync that moves the count two edges after the one           S2
               that restarted a host push ends it with SLVERR and reason SYNC,
               with the first sync one and two edges after the accept edge;
               one sync alone restarts the push, which joins
