@@ -556,7 +556,7 @@ and for the cross terms of lag j and order k' (k' = 1 to 3)::
     dc(35 + 4(k'-1) + j) = sum for k = k' .. 3 of rnd_s( Wt^c_kk' * a(35 + 4(k-1) + j), 22 + g^c_k )
 
 The shift ``22 + g_k`` (TMO_ADP_WB_SHR) is at least 9. Each rounded product
-fits S54 and the sum is exact in S57 (TMO_ADP_WB_DC_W). With ``c`` the
+fits S55 and the sum is exact in S57 (TMO_ADP_WB_DC_W). With ``c`` the
 coefficient of the block's bank (the bank tag of sample S) and ``L =
 max(LEAK_SHIFT, 7)``::
 
@@ -764,6 +764,19 @@ capture blocks from zero coefficients, for one and for four 100 MHz carriers.
   beyond the outermost carrier, over the mean power of one carrier, taking
   the worse side.
 
+Continuous adaptation must also hold for hours. The long run adapts from zero
+coefficients for 500 blocks while the amplifier drifts: its knee falls by
+0.5 dB and its AM/PM at saturation grows by 3 degrees, linearly over the
+run, and the observation gain steps by 2 dB once, halfway. In every block
+after the 20th, NMSE must be below -40 dB and ACPR at least 15 dB better than
+without predistortion, and the engine must not halt. Because the amplifier
+drifts, the ACPR without predistortion is measured in the same window on a
+second copy of the amplifier, with the same drift, driven by the output of
+zero coefficients. COEF_NORM must settle, which we take as a least-squares
+slope over blocks 251 to 500 of no more than twice its standard error. The
+same run over 100 blocks, with the drift and the step scaled to it, runs the
+design in lockstep with the bit-true model.
+
 Prototype
 ~~~~~~~~~
 
@@ -870,6 +883,60 @@ block 1, so we do not use them. Other settings that meet the targets with the
 default steps are two main passes (-56.7 dB and -49.5 dB after block 20), no
 cross terms (-55.7 dB and -47.6 dB) and an update delay of 4 samples
 (-53.8 dB and -49.2 dB).
+
+Continuous adaptation
+~~~~~~~~~~~~~~~~~~~~~
+
+While the change was formed from ``a >>> 16``, COEF_NORM rose in nearly every
+block, to 24.3 for one carrier and 16.9 for four after 20 blocks on the
+bit-true model (``make adapt`` with LOOP_DUT=model), against a bound of 32.
+The floor of that shift added a near-constant change to every term in every
+block, and the leakage bounds such a change only at ``2^L`` times its size.
+The double-precision prototype has no such floor and showed norms of 6.1 and
+4.7 at the same point. With the change formed from the whole state the same
+run ends at 8.0 and 5.8, with NMSE of -53.5 dB and -49.4 dB and ACPR 26.8 dB
+and 25.5 dB better after block 20.
+
+The long runs below start from zero coefficients with the default settings
+and take 500 blocks each. NMSE and the ACPR gain are the worst over blocks 21
+to 500, and the ACPR gain is taken against the same window without
+predistortion. No block was rejected, no candidate saturated and the engine
+never halted.
+
+================================ ============ ============ ============ ============
+Figure                           1 carrier    4 carriers   1 carrier    4 carriers
+                                 drift        drift        no drift     no drift
+================================ ============ ============ ============ ============
+Worst NMSE, blocks 21 to 500     -51.98 dB    -48.76 dB    -52.07 dB    -49.16 dB
+Smallest ACPR gain               24.78 dB     25.25 dB     24.78 dB     25.25 dB
+COEF_NORM at block 250           7.02         6.84         5.05         4.67
+COEF_NORM at block 500           8.62         9.02         4.65         4.49
+Largest COEF_NORM                10.02        9.56         9.65         9.23
+Slope over blocks 251 to 500     +0.80        +0.86        -0.04        -0.17
+(per 100 blocks, standard error) (0.03)       (0.03)       (0.02)       (0.02)
+Largest coefficient component    1.788        1.971        1.675        1.721
+Trend criterion                  missed       missed       met          met
+================================ ============ ============ ============ ============
+
+The drift columns come from ``make longrun`` and the others from ``make
+longrun-steady``, which runs the same cases without the amplifier drift. Both
+targets hold in every block, with at least 8.7 dB to spare in NMSE and 9.7 dB
+in ACPR. The 2 dB step of the observation gain came between two captures, so
+the next block simply measured the new loop gain.
+
+The norm does not settle while the amplifier drifts, so those runs miss the
+trend criterion. Without the drift the norm falls over the second half, and
+we take the rise to come from the amplifier, not from the engine. As the knee
+falls the compression grows. The norm is dominated by orders 2 and 3, whose
+squared norms grew by 16% and 25% (one carrier) from block 250 to 500. By our
+estimate a knee 0.25 dB lower alone asks 12% and 19% more of terms that
+scale with the inverse square and cube of the knee, and the AM/PM adds to
+that.
+
+The largest component of the four-carrier run with drift reaches 1.971,
+within 1.5% of the S18 limit of 2. A further drift in the same direction
+would saturate it and set C_SAT, so on this amplifier the headroom of the
+coefficients, not NORM_BOUND, is the first limit of continuous adaptation.
 
 Clocks per block
 ----------------
