@@ -223,7 +223,9 @@ requirements by a reviewer who had no part in it.
      - low
      - The engine stays busy while its push is in check, and host pushes are
        refused while it is busy.
-     - test_unit_csr (BUSY refusal)
+     - test_unit_csr (BUSY refusal), adp_own, adp_abort (``make test_tb``: host
+       pushes refused with BUSY in every busy phase and with the engine's
+       entry queued, not aimed at the clocks of its push check)
    * - T7
      - The counter type RC means clear-on-read to a register model.
      - low
@@ -330,17 +332,20 @@ model was run in a closed loop before any RTL of the engine existed.
      - The rejection counters were typed RC.
      - low
      - WC.
-     - test_adp_model
+     - test_adp_model, adp_gain_wr (``make test_tb``: the GAIN_WR counter
+       reads one and is cleared by a write)
    * - A12
      - The scope of the SYNC rejection after the last beat is open.
      - low
      - Beats from the arm up to the one that carries S + 4095.
-     - test_unit_cap
+     - test_unit_cap (syncs before and inside the block, and one at
+       S + 4100, outside this scope, that it expects to reject)
    * - A13
      - CAP_ERROR and a SYNC rejection can both fire for one start.
      - low
      - CAP_ERROR alone.
-     - test_unit_cap
+     - test_unit_cap (starts behind the count, with no sync), test_adp_model
+       (a start behind the count with syncs around the arm)
 
 Convolution review
 ------------------
@@ -370,14 +375,14 @@ fault.
        1.5 exactly and ``p_im = 0``).
      - low
      - The bound holds and its reason is restated.
-     - worst_sum, cnv_cancel (``make test``)
+     - worst_sum, cnv_cancel (``make test_tb``)
    * - C2
      - Dropping two LSBs is the least only for a full-scale S18 basis, which
        stage 18 never gives for k >= 1.
      - low
      - The path is sized for an S18 basis on purpose, and the specification
        says that the saturation of ``b_k`` cannot act for k >= 1.
-     - worst_sum (``make test``), coverage exclusion list
+     - worst_sum (``make test_tb``), and no coverage exclusion list exists
    * - C3
      - 95 rows a part need eleven levels of 3:2 compressors in five stages,
        so a stage holds three levels. Read literally, that is more than one
@@ -393,4 +398,4 @@ fault.
        saturates in stage 31, which counts in SAT_OUT at a gain of one.
      - low
      - The specification states it.
-     - sat_cnt (``make test``)
+     - sat_cnt (``make test_tb``)
