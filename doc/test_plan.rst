@@ -588,3 +588,104 @@ Not covered here
 * A saturation counter reaching 2^32 - 1 is not reached in simulation time.
 * The reset of one clock domain alone does not apply, because the block has
   one clock and one reset.
+
+Cases without a top-level test
+------------------------------
+
+We read the test code behind every case of ``doc/design_review.rst`` and asked
+whether a test of ``dv/tb`` or a harness run of the whole block exercises it.
+The cases below have none. Some cannot be reached from the ports, and for the
+others the top-level test has not been written, so only a unit testbench, a
+proof or the model's self-test covers them. A case with a part in brackets
+has a top-level test for the rest of its fix. The ``random`` test writes the
+adaptation window now and then at random, but no cover point records whether
+it reaches any of these cases, so it is not counted here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Case
+     - Why there is no top-level test
+     - Covered meanwhile by
+   * - R2 (sync between the arm and the start beat)
+     - Missing. ``adp_sync`` pulses sync inside the block, after S + 1500,
+       and no directed top-level test pulses it before the start beat.
+     - test_unit_cap
+   * - R4 (weak correlation peak)
+     - Missing. ``adp_zero`` and ``adp_low`` reach the POWER rejection only.
+       No top-level test drives an observation unrelated to the downlink,
+       which would give PEAK.
+     - test_unit_aln
+   * - R8
+     - Not a port behaviour. The cell count and the split into slices and
+       lanes belong to the netlist.
+     - ``make synth``, layout not run
+   * - S1 (engine entries)
+     - Missing. No top-level test moves the count while an engine entry is
+       queued. The host side is tested at the top by ``flush_far``,
+       ``far_push`` and ``far_order``.
+     - test_unit_in, test_unit_lms
+   * - S3
+     - Missing. An abort can be written at any clock, but no top-level test
+       aims one at a revert push in its check.
+     - test_unit_in, test_unit_lms
+   * - T1
+     - Missing. A revert entry is queued at the top by ``adp_revert``, but no
+       test follows it with host pushes and a moving sync.
+     - test_unit_in
+   * - T2
+     - Missing. No top-level test places a sync or an abort in the check of
+       a revert push.
+     - test_unit_in
+   * - T3
+     - Not a port behaviour. The adder widths belong to the netlist.
+       ``worst_sum`` shows at the ports that the sum does not wrap.
+     - ``make synth``
+   * - C2
+     - The case is that the saturation of ``b_k`` for k >= 1 can never act,
+       which no test can show acting. ``worst_sum`` drives the extreme
+       bases, but no coverage exclusion or proof of the claim exists.
+     - worst_sum only
+   * - C3
+     - Not a port behaviour. Compressor levels and adds per stage belong to
+       the netlist.
+     - ``make synth`` (stage timing)
+   * - A2 (sync from the forming of the index to the arm)
+     - Missing. ``adp_revert`` checks the revert index at the top and is a
+       known failure. No top-level test aims a sync at the engine's push.
+     - test_unit_in, test_unit_lms
+   * - A3
+     - Missing. No top-level test cancels an engine push with a sync.
+     - test_unit_lms
+   * - A4
+     - Missing. No top-level test puts a sync between an accepted engine
+       push and the next arm.
+     - test_unit_lms
+   * - A5
+     - Internal. The division takes clocks that the ports do not show,
+       because the specification leaves the alignment clocks open.
+     - test_unit_aln, ``make synth``
+   * - A7
+     - Missing. Every top-level test and ``make adapt`` run one main pass,
+       although LMS_CFG can ask for more from the ports.
+     - test_unit_lms, test_unit_lms_core, proof lms_seq
+   * - A8
+     - Internal. The use of the multiplier slots is not visible at the
+       ports. Blocks that reach the LMS are compared bit for bit at the top.
+     - test_unit_lms_core
+   * - A10
+     - Missing. Q = 2^47 needs a chosen correlation of the observation, and
+       no top-level test aims at it. No RTL test names this value either,
+       since test_adp_model runs the model alone.
+     - test_adp_model
+   * - A12
+     - Missing. A sync on the beats around S + 4095 can be driven at the
+       sync port. The one unit case past the block (a sync at S + 4100)
+       expects a SYNC rejection, so the scope of the fix is not what
+       test_unit_cap checks, and the two must be brought together.
+     - test_unit_cap
+   * - A13
+     - Missing. A CAP_START behind the count together with a sync pulse can
+       be driven from the ports. test_unit_cap has no sync in those cases.
+     - test_adp_model, test_unit_cap
