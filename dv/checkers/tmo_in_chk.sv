@@ -354,6 +354,7 @@ module tmo_in_fv_chk (
   localparam logic signed [63:0] LEAD = TMO_MIN_LEAD;
   localparam logic signed [63:0] BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
   localparam logic signed [63:0] GAP = TMO_MIN_GAP;
+  localparam logic signed [63:0] FAR = 64'sd1 <<< (64 - TMO_FAR_SHIFT);
   localparam logic [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
 
   // LAST CLOCK
@@ -466,7 +467,7 @@ module tmo_in_fv_chk (
   wire w_flushed = w_valid_q & ((flush_host_q & w_src == TMO_SRC_HOST) |
       (eng_flush_q & w_src == TMO_SRC_ENGINE));
   wire w_ruled = w_valid_q & rule_q & ((w_src == TMO_SRC_ENGINE) | (w_from_load < LEAD) |
-      (revert_held_q & (w_from_load < BEHIND)));
+      (w_from_load > FAR) | (revert_held_q & (w_from_load < BEHIND)));
   wire w_stays = w_valid_q & ~w_due & ~w_flushed & ~w_ruled;
 
   always_comb begin
