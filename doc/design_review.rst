@@ -152,10 +152,12 @@ Second reading
        the 40-bit sum to near zero, so a full-scale output comes out small
        with no saturation count.
      - high
-     - Ten LSBs of each of the three products are dropped at the multiply
-       stage, so the worst sum of 47 terms, below 2^31, fits a 32-bit tree
-       and no add is wider than 32 bits.
-     - worst_sum (``make test_tb``), checker ``tmo_cnv_slice_chk``
+     - Two LSBs of each product are dropped, so the worst sum of 47 terms
+       and the identity, below 2^39, fits the 40-bit accumulator (see
+       Convolution review). A first fix dropped ten LSBs into a 32-bit tree,
+       and was replaced.
+     - worst_sum, cnv_cancel (``make test_tb``), checkers ``tmo_cnv_chk``
+       (exact sum) and ``tmo_cnv_slice_chk`` (product range)
    * - S6
      - An output gain change inside a capture block makes the observation
        look like amplifier error, so the engine halts a good set.
@@ -201,9 +203,11 @@ requirements by a reviewer who had no part in it.
      - The recombination and tree adds are 37 to 40 bits wide, against the
        one-32-bit-add rule.
      - high
-     - Ten LSBs of each product are dropped at the multiply stage and the
-       tree is 32 bits wide.
-     - worst_sum (``make test_tb``), ``make synth``
+     - The products and the identity are reduced in carry-save rows with no
+       carry-propagate add, and the 40-bit sum is resolved in two halves of
+       20 bits over stages 25 and 26. A first fix, a 32-bit tree with ten
+       LSBs dropped, was replaced (see Convolution review).
+     - worst_sum, cnv_cancel (``make test_tb``), ``make synth``
    * - T4
      - A sync held high over several beats reloads the count on each of them
        and keeps restarting checks.
