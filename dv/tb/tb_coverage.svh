@@ -132,8 +132,12 @@ class tb_coverage;
 
     if (trk.ev_sync) begin
       cg_sync.sample(trk.ev_moved, trk.ev_sync_in_gap, trk.ev_multi_pulse, trk.ev_move_in_check);
-      hit($sformatf(
-          "sync.%s_%s", trk.ev_moved ? "moved" : "reload", trk.ev_sync_in_gap ? "gap" : "beat"));
+      // One literal per name, because Verilator pads the shorter side of a
+      // ternary between string literals with spaces
+      if (trk.ev_moved && trk.ev_sync_in_gap) hit("sync.moved_gap");
+      else if (trk.ev_moved) hit("sync.moved_beat");
+      else if (trk.ev_sync_in_gap) hit("sync.reload_gap");
+      else hit("sync.reload_beat");
       if (trk.ev_multi_pulse) hit("sync.multi_pulse");
       if (trk.ev_move_in_check) hit("sync.move_in_push_check");
     end
