@@ -21,6 +21,7 @@ include dv/tb/tb.mk
 include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 # BUILDS
 BUILDS               := full nocross noadp

@@ -20,6 +20,8 @@ Target              What it runs
 ``synth``           synthesis of the full build at the slow corner
 ``nmse``            NMSE of the datapath against the double-precision model
 ``mutants``         the mutants of the units in ``MUTANT_UNITS``
+``coverage``        line and branch coverage of ``rtl/`` on each build, and the
+                    cover points of the test plan
 ``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
                     the simulator alone
 ``mutant_unit_<u>`` one simulator run of a unit testbench (``in``, ``csr``,
@@ -94,6 +96,73 @@ written reason in the SDC:
 * the synchronized reset net is ideal in synthesis, because it stays
   unbuffered until placement. Its recovery checks are timed after layout,
   where ``TMO_RESET_TIMED`` is set in the environment.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator
+and checks the cover points of the test plan. It builds the top-level
+testbench of each build and the unit testbenches with ``--coverage-line`` and
+``--coverage-user``, runs them, and reads every coverage file into
+``dv/coverage/cov_report.py``. The runs and their seeds are those of
+``make test``:
+
+================== =========================================== ===============
+Runs               Testbench and parameters                    Counted on
+================== =========================================== ===============
+top level          every test and ``rand_init``                full
+top level          ``regs``, ``latency``, ``random``           nocross, noadp
+lms, lms_core      ``tb_tmo_lms``, ``tb_tmo_lms_core``,        full
+                   CROSS_EN=1
+lms_nocross,       ``tb_tmo_lms_nocross``, ``tb_tmo_lms_core``  nocross
+lms_core_nocross   with CROSS_EN=0
+aln, cap           ``tb_tmo_aln``, ``tb_tmo_cap``              full, nocross
+in                 ``tb_tmo_in``                               every build
+csr_full,          ``tb_tmo_csr`` with the parameters of the   the same build
+csr_nocross,       build
+csr_noadp
+csr_satcnt         ``tb_tmo_csr_satcnt``, a saturation counter  every build
+                   four bits wide
+================== =========================================== ===============
+
+Verilator places a point on every statement block and on each outcome of a
+decision. We key each point by file, line, column and kind, so the instances
+of a module and the runs add to one point, and only files in ``rtl/`` count.
+A build's points are those of its top-level testbench, and a unit run adds
+its hits to the points with the same key. The overall figure takes every
+point of the three builds and counts it as hit when any build hit it.
+
+* A line is a source line inside the span of at least one point. It is hit
+  when any point over it was hit.
+* A branch is every point other than a plain block: the taken and the not
+  taken side of each ``if`` (an ``if`` without ``else`` included), each arm
+  of an ``else if`` chain, each ``case`` item including ``default``, and both
+  sides of each ``?:``.
+
+The requirements' figure is 90% of the lines and 90% of the branches, on
+each build and overall. Points that cannot be reached are listed in
+``dv/coverage/exclusions.txt``. A record there names the file, the builds,
+the point kinds and a pattern in the source line, never a line number, so
+that it follows the code as it moves, and it gives its reason. An excluded
+point that is hit fails the target, and a record that matches nothing is
+reported.
+
+The target fails when a build or run fails, when a coverage file is missing
+or holds a line that cannot be parsed, when a build has no top-level run,
+when a figure is under its target, and when a cover point of the test plan
+is not hit or not counted. The cover points are read from the table in the
+test plan and counted from the full build's top-level runs.
+
+The report is ``build/coverage/report.txt``, with the figures per build and
+per file and the exclusions applied. ``uncovered.txt`` lists every point not
+hit with its source line, and ``cover_points.txt`` the count of each cover
+point.
+
+The coverage builds are compiled without C++ optimization. Line coverage made
+the top-level build about three times as expensive in compile time at the
+optimization of ``make test``, while the runs at ``-O0`` take a few minutes
+in all. ``COV_JOBS`` runs build at a time, each compile with
+``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` threads.
 
 Mutants
 -------

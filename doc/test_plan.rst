@@ -242,36 +242,43 @@ Cover points
 
 The points are counted by name in every run and printed in its cover table.
 The covergroups of ``dv/tb/tb_coverage.svh`` sample the same events, and
-Verilator reports them (``--coverage-user``). Targets are not enforced yet.
+Verilator reports them (``--coverage-user``). ``make coverage`` reads the
+names from the table below, sums their counts over the full build's
+Verilator runs, and fails if any point is not hit or not counted.
 
-======================== =======================================================
-Point                    Event
-======================== =======================================================
-swap.lane0, swap.lane1   a swap fired on lane 0 or lane 1
-swap.odd_count           a swap fired on a beat with an odd lane-0 index
-swap.next_beat           swaps fired in consecutive beats
-swap.wrap                a swap fired on the beat at 2^64-2 or 0
-swap.late_drop           a moving sync dropped an entry
-reject.full, .lead,      SWAP_STATUS showed the reason after a rejected push
-.order
-sync.moved_beat, _gap    a sync moved the count, pulsed with the beat or in a gap
-sync.reload_beat, _gap   a sync reloaded the running count
-sync.multi_pulse         several pulses before one beat
-sync.move_in_push_check  a sync moved the count while a push was in its check
-sat.bfg, .cnv, .out      a saturation counter or STATUS bit was seen set
-mode.bypass, _toggle     beats in bypass, bypass changed between beats
-mode.tx_en_off           beats with TX_EN clear
-mode.gain_above_one      beats with OUT_GAIN above 16384
-mode.txon_delayed        beats with TXON_DLY not zero
-gap.none to gap.long     clocks without a beat before a beat: 0, 1, 2-3, 4-15, 16+
-flush.entries            FLUSH removed host entries
-axi.slverr               a write answered SLVERR
-axi.b_backpressure,      BVALID or RVALID held against a low ready
+========================== =====================================================
+Point                      Event
+========================== =====================================================
+swap.lane0, swap.lane1     a swap fired on lane 0 or lane 1
+swap.odd_count             a swap fired on a beat with an odd lane-0 index
+swap.next_beat             swaps fired in consecutive beats
+swap.wrap                  a swap fired on the beat at 2^64-2 or 0
+swap.late_drop             a moving sync dropped an entry
+reject.full, reject.lead,  SWAP_STATUS showed the reason after a rejected push
+reject.order
+sync.moved_beat,           a sync moved the count, pulsed with the beat or in a
+sync.moved_gap             gap
+sync.reload_beat,          a sync reloaded the running count, pulsed with the
+sync.reload_gap            beat or in a gap
+sync.multi_pulse           several pulses before one beat
+sync.move_in_push_check    a sync moved the count while a push was in its check
+sat.bfg, sat.cnv, sat.out  a saturation counter or STATUS bit was seen set
+mode.bypass                beats in bypass
+mode.bypass_toggle         bypass changed between beats
+mode.tx_en_off             beats with TX_EN clear
+mode.gain_above_one        beats with OUT_GAIN above 16384
+mode.txon_delayed          beats with TXON_DLY not zero
+gap.none, gap.one,         clocks without a beat before a beat: 0, 1, 2-3, 4-15
+gap.short, gap.medium,     and 16 or more
+gap.long
+flush.entries              FLUSH removed host entries
+axi.slverr                 a write answered SLVERR
+axi.b_backpressure,        BVALID or RVALID held against a low ready
 axi.r_backpressure
-axi.read_write_same_edge a read and a write to one address in one clock
-axi.first_after_reset    a transfer accepted at the edge where the readies rose
-reset.mid_traffic        reset asserted with beats flowing
-======================== =======================================================
+axi.read_write_same_edge   a read and a write to one address in one clock
+axi.first_after_reset      a transfer accepted at the edge where the readies rose
+reset.mid_traffic          reset asserted with beats flowing
+========================== =====================================================
 
 Running
 -------
