@@ -327,8 +327,10 @@ def main():
     report.append("included), each arm of an else-if chain, each case item with default, and either")
     report.append("side of each ?: operator.")
     report.append("")
+    excluded["overall"] = overall_excluded
     for build in builds + ["overall"]:
-        report.append(f"{build:8s} {figure(total(tables[build]))}")
+        report.append(f"{build:8s} {figure(total(tables[build]))}  "
+                      f"{len(excluded[build])} points excluded")
     report.append("")
     for build in builds:
         report.append(f"{build} runs: {len(runs[build])} ({', '.join(runs[build])})")

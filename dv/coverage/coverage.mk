@@ -117,12 +117,20 @@ cov_tb_args = $(foreach build,$(COV_BUILDS),$(foreach test,$(COV_TB_TESTS_$(buil
   --run $(build):top:$(test):$(COV_OUT)/tb/$(build)/$(test)))
 COV_PLAN_LOGS = $(foreach test,$(COV_TB_TESTS_full),$(COV_OUT)/tb/full/$(test).log)
 
-.PHONY: coverage cov-runs cov-force
+.PHONY: coverage coverage-report cov-runs cov-force
 cov-force:
 
 # Make starts prerequisites in the order given, so the long builds go first
 cov-runs: $(foreach build,$(COV_BUILDS),$(COV_OUT)/tb/$(build)/build.rc) $(COV_UNIT_STATUS) \
   $(COV_TB_RUNS)
+
+cov_report = status=0; \
+  python3 $(COV_DIR)/cov_report.py --root $(COV_ROOT) --out $(COV_OUT) \
+    --exclusions $(COV_DIR)/exclusions.txt --builds "$(COV_BUILDS)" \
+    --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) \
+    $(cov_tb_args) $(cov_unit_args) || status=1; \
+  python3 $(COV_DIR)/cover_points.py --plan $(COV_ROOT)/doc/test_plan.rst --out $(COV_OUT) \
+    $(COV_PLAN_LOGS) || status=1
 
 # Builds stay in place between runs, since Verilator skips a build whose
 # sources did not change. Every result is removed first.
@@ -131,12 +139,11 @@ coverage:
 	rm -f $(COV_OUT)/*.txt; \
 	$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs || true; \
 	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"; \
-	status=0; \
-	python3 $(COV_DIR)/cov_report.py --root $(COV_ROOT) --out $(COV_OUT) \
-	  --exclusions $(COV_DIR)/exclusions.txt --builds "$(COV_BUILDS)" \
-	  --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) \
-	  $(cov_tb_args) $(cov_unit_args) || status=1; \
-	python3 $(COV_DIR)/cover_points.py --plan $(COV_ROOT)/doc/test_plan.rst --out $(COV_OUT) \
-	  $(COV_PLAN_LOGS) || status=1; \
+	$(cov_report); \
 	echo "coverage: took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
+
+# The report alone, from the results of the last make coverage, after a
+# change of the exclusions or the test plan
+coverage-report:
+	@$(cov_report); exit $$status
