@@ -280,6 +280,56 @@ axi.first_after_reset      a transfer accepted at the edge where the readies ros
 reset.mid_traffic          reset asserted with beats flowing
 ========================== =====================================================
 
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` from the
+Verilator runs of this testbench and of the unit testbenches, and checks the
+cover points above. Which runs count on which build, and how lines and
+branches are counted, is given in the build flow notes (Build flow,
+Coverage). The requirements' figure is 90% of the lines and 90% of the
+branches on each build and overall. Measured by ``make coverage``:
+
+========= =================== =================== =========
+Build     Lines               Branches            Excluded
+========= =================== =================== =========
+full      99.9% (3280/3282)   99.2% (1451/1463)   44
+nocross   99.9% (3253/3255)   99.0% (1425/1439)   52
+noadp     100% (657/657)      100% (264/264)      5
+overall   99.9% (3291/3293)   99.2% (1453/1465)   44
+========= =================== =================== =========
+
+All 35 cover points were hit. The exclusions are a default that a full case
+makes unreachable (read group 0 of ``tmo_csr``), the defaults of the
+``tmo_lms_seq`` and ``tmo_lms_wb`` state machines, whose unused codes are
+never loaded, the constant function of the Farrow table, which runs only at
+elaboration, and points that the parameters of one build tie off (the cross
+matrix of ``tmo_lms_ldl`` and ``tmo_lms_dc`` without cross terms, the engine
+inputs of ``tmo_cnv_bank`` and ``tmo_csr`` without the adaptation side).
+
+These branches were not hit on the full build:
+
+* ``tmo_cnv_bank``: an engine coefficient write. No top-level test takes a
+  block through alignment and LMS, since the testbench model cannot follow
+  the engine's write clocks from the ports, and the ``tmo_lms`` unit
+  testbench holds a model of the banks in its place.
+* ``tmo_lms_regs``: a rejection counter stopping at 2^32 - 1, which is not
+  reached in simulation time.
+* ``tmo_aln_fine``: the refined delay clamped at its maximum and minimum,
+  and a wait for the divider. ``tmo_aln_gain``: the shift above S_BASE and
+  a wait for the divider.
+* ``tmo_lms_seq``: a count-moving sync in the clock where the lead is added
+  to the sampled count, which restarts the forming, and a saturated LMS
+  pass. ``tmo_lms_wsum``: a round up at the top of the range, which keeps
+  the truncated value.
+
+Without cross terms the same points are missed, together with the ``over``
+limit of ``tmo_aln_far_sum`` and the right shift of ``tmo_aln_gain``.
+
+The ``tmo_in`` unit testbench has no build parameters, so it counts on every
+build. It drives engine pushes, so on the noadp build it hits points of
+``tmo_swq`` whose inputs that build ties low.
+
 Running
 -------
 
