@@ -158,6 +158,11 @@ per file and the exclusions applied. ``uncovered.txt`` lists every point not
 hit with its source line, and ``cover_points.txt`` the count of each cover
 point.
 
+A run that fails for a known issue can be left out with ``COV_KNOWN_FAIL``
+(``full:regs`` for a top-level test, ``unit:lms_core`` for a unit run). The
+target then prints the runs it left out at its start, and the figures
+exclude them. The list is empty.
+
 ``make coverage-report`` writes the report again from the results of the
 last run, for a change of the exclusions or of the test plan.
 

@@ -16,11 +16,19 @@ COV_VL_FLAGS := --binary --assert --timing --coverage-line --coverage-user -Wno-
 COV_TB_JOBS  ?= 3
 COV_UNIT_JOBS ?= 2
 
+# KNOWN FAILURES
+# Runs that fail for a listed known issue, as BUILD:TEST for the top level
+# and unit:NAME for a unit run. They are left out of the figures, and the
+# target says so on every run.
+COV_KNOWN_FAIL ?=
+
 # TOP LEVEL
 # The same sources, parameters, seeds and verdict as make test
-COV_TB_TESTS_full    := $(TB_TESTS) rand_init
-COV_TB_TESTS_nocross := $(TB_TESTS_REDUCED)
-COV_TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
+cov_tb_tests = $(filter-out $(patsubst $(1):%,%,$(filter $(1):%,$(COV_KNOWN_FAIL))),$(2))
+
+COV_TB_TESTS_full    := $(call cov_tb_tests,full,$(TB_TESTS) rand_init)
+COV_TB_TESTS_nocross := $(call cov_tb_tests,nocross,$(TB_TESTS_REDUCED))
+COV_TB_TESTS_noadp   := $(call cov_tb_tests,noadp,$(TB_TESTS_REDUCED))
 
 COV_TB_RUNS := $(foreach build,$(COV_BUILDS), \
   $(foreach test,$(COV_TB_TESTS_$(build)),$(COV_OUT)/tb/$(build)/$(test).status))
@@ -104,6 +112,8 @@ $(COV_OUT)/unit/$(1)/$(1).status: cov-force
 	@$$(call cov_unit_verdict,$$(@D)/$(1),$(1))
 endef
 
+COV_UNIT_RUNS   := $(foreach run,$(COV_UNIT_RUNS), \
+  $(if $(filter unit:$(call cov_unit_name,$(run)),$(COV_KNOWN_FAIL)),,$(run)))
 COV_UNIT_NAMES  := $(foreach run,$(COV_UNIT_RUNS),$(call cov_unit_name,$(run)))
 COV_UNIT_STATUS := $(foreach name,$(COV_UNIT_NAMES),$(COV_OUT)/unit/$(name)/$(name).status)
 
@@ -137,6 +147,8 @@ cov_report = status=0; \
 coverage:
 	@start=$$(date +%s); \
 	rm -f $(COV_OUT)/*.txt; \
+	if [ -n "$(strip $(COV_KNOWN_FAIL))" ]; then \
+	  echo "coverage: left out as known failures: $(strip $(COV_KNOWN_FAIL))"; fi; \
 	$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs || true; \
 	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"; \
 	$(cov_report); \
