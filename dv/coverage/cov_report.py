@@ -58,7 +58,7 @@ def read_dat(path, rtl_dir):
                 raise CoverageError(f"{path}:{number}: no page or file field")
             page = fields["page"].split("/")[0]
             source = os.path.normpath(fields["f"])
-            if page not in ("v_line", "v_branch") or os.path.dirname(source) != rtl_dir:
+            if page not in ("v_line", "v_branch") or not source.startswith(rtl_dir + os.sep):
                 other += 1
                 continue
             for key in ("l", "n", "o"):
@@ -67,7 +67,7 @@ def read_dat(path, rtl_dir):
             kind = fields["o"]
             if kind not in LINE_KINDS:
                 raise CoverageError(f"{path}:{number}: point kind '{kind}' not understood")
-            key = (os.path.basename(source), int(fields["l"]), int(fields["n"]), kind)
+            key = (os.path.relpath(source, rtl_dir), int(fields["l"]), int(fields["n"]), kind)
             spans = parse_lines_spec(fields.get("S", ""), f"{path}:{number}")
             entry = points.setdefault(key, [0, set()])
             entry[0] += int(match.group(2))
