@@ -167,27 +167,27 @@ exclude them. The list is empty.
 last run, for a change of the exclusions or of the test plan.
 
 The coverage builds are separate from those of ``make test`` and are
-compiled without C++ optimization. We measured the full top-level build with
-three compile jobs:
+compiled without C++ optimization. We measured the CPU time of the full
+top-level build with three compile jobs:
 
-=========================================== ============== ==========
-Build                                       CPU            Wall
-=========================================== ============== ==========
-``make test`` flags                         3.4 min        1.8 min
-``make test`` flags and ``--coverage-line``  9.3 min        6.1 min
-``--coverage-line`` at ``-O0``               2.1 min        3.5 min
-=========================================== ============== ==========
+=========================================== ==============
+Build                                       CPU
+=========================================== ==============
+``make test`` flags                         3.4 min
+``make test`` flags and ``--coverage-line``  9.3 min
+``--coverage-line`` at ``-O0``               2.1 min
+=========================================== ==============
 
 Sharing the builds of ``make test`` would have added about 6 CPU minutes to
 each of its three builds, about 18 in all. At ``-O0`` the top-level runs are
 six to eight times slower (``random``, ``txon`` and ``adp_own`` took 38, 7.3
 and 3.6 CPU seconds against 4.7, 1.0 and 0.6 at the flags of ``make test``
 with line coverage), which we estimate at 5 to 6 CPU minutes for the full
-build's runs and about one for each reduced build. The
-separate builds at ``-O0`` thus cost about 14 CPU minutes, leave ``make test``
-as it was, and let ``make coverage`` run on its own. The unit testbenches are
-built at ``-O0`` too. ``COV_JOBS`` targets run at a
-time, each compile with ``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` jobs.
+build's runs and about one for each reduced build. The separate builds at
+``-O0`` thus cost about 14 CPU minutes, leave ``make test`` as it was, and
+let ``make coverage`` run on its own. The unit testbenches are built at
+``-O0`` too. ``COV_JOBS`` targets run at a time, each compile with
+``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` jobs.
 
 On the shared 8-core machine, with a load of 20 to 29 from other work,
 ``make coverage COV_JOBS=3`` took 36 minutes (26 CPU minutes) with the full
