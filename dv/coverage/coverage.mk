@@ -85,13 +85,13 @@ COV_UNIT_lms_core         := tb_tmo_lms_core|$(LMSC_TIMESCALE) -F $(LMSC_FILES) 
 COV_UNIT_lms_core_nocross := tb_tmo_lms_core|$(LMSC_TIMESCALE) -F $(LMSC_FILES) $(LMSC_CPP) \
   -GCROSS_EN=0 -Wno-WIDTH|$(LMSC_PLUSARGS)
 
-empty :=
-space := $(empty) $(empty)
-comma := ,
+cov_empty :=
+cov_space := $(cov_empty) $(cov_empty)
+cov_comma := ,
 
 cov_unit_name = $(firstword $(subst :, ,$(1)))
-cov_unit_builds = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
-cov_field = $(subst @, ,$(word $(2),$(subst |, ,$(subst $(space),@,$(strip $(COV_UNIT_$(1)))))))
+cov_unit_builds = $(subst $(cov_comma), ,$(word 2,$(subst :, ,$(1))))
+cov_field = $(subst @, ,$(word $(2),$(subst |, ,$(subst $(cov_space),@,$(strip $(COV_UNIT_$(1)))))))
 
 # PASS needs exit code 0 and a last "N passed, 0 failed" line with N above 0
 cov_unit_verdict = if [ "$$(cat $(1).rc)" = 0 ] && grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1).log \
