@@ -191,8 +191,9 @@ let ``make coverage`` run on its own. The unit testbenches are built at
 
 On the shared 8-core machine, with a load of 20 to 29 from other work,
 ``make coverage COV_JOBS=3`` took 36 minutes (26 CPU minutes) with the full
-and nocross top-level builds already in place, and 21 minutes (15.5 CPU
-minutes) with every build but noadp in place. The longest chain is the
+and nocross top-level builds already in place, 21 minutes (15.5 CPU minutes)
+with every build but noadp in place, and 11 minutes (13.3 CPU minutes) with
+every build in place, when only the runs and the report are left. The longest chain is the
 ``tmo_lms_core`` unit, whose build and run at ``-O0`` took 6 and 14 minutes
 there. The time on an idle CI machine has not been measured.
 
