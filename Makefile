@@ -22,6 +22,7 @@ include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # BUILDS
 BUILDS               := full nocross noadp

@@ -22,6 +22,8 @@ Target              What it runs
 ``nmse``            NMSE of the datapath against the double-precision model
 ``mutants``         the mutants of the units in ``MUTANT_UNITS``
 ``formal``          the SymbiYosys proofs of ``dv/formal/proofs.tsv``
+``coverage``        line and branch coverage of ``rtl/`` on each build, and the
+                    cover points of the test plan
 ``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
                     the simulator alone
 ``mutant_unit_<u>`` one simulator run of a unit testbench (``in``, ``csr``,
@@ -254,6 +256,106 @@ logic reaches the valid and it is removed before the check.
 Each harness was checked by planting one fault in a copy of the RTL and
 seeing its proof fail. Those faults are listed in the test plan and are not
 kept as switches.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator
+and checks the cover points of the test plan. It builds the top-level
+testbench of each build and the unit testbenches with ``--coverage-line`` and
+``--coverage-user``, runs them, and reads every coverage file into
+``dv/coverage/cov_report.py``. The runs and their seeds are those of
+``make test``:
+
+================== =========================================== ===============
+Runs               Testbench and parameters                    Counted on
+================== =========================================== ===============
+top level          every test and ``rand_init``                full
+top level          ``regs``, ``latency``, ``random``           nocross, noadp
+lms, lms_core      ``tb_tmo_lms``, ``tb_tmo_lms_core``,        full
+                   CROSS_EN=1
+lms_nocross,       ``tb_tmo_lms_nocross``, ``tb_tmo_lms_core``  nocross
+lms_core_nocross   with CROSS_EN=0
+aln, cap           ``tb_tmo_aln``, ``tb_tmo_cap``              full, nocross
+in                 ``tb_tmo_in``                               every build
+csr_full,          ``tb_tmo_csr`` with the parameters of the   the same build
+csr_nocross,       build
+csr_noadp
+csr_satcnt         ``tb_tmo_csr_satcnt``, a saturation counter  every build
+                   four bits wide
+================== =========================================== ===============
+
+Verilator places a point on every statement block and on each outcome of a
+decision. We key each point by file, line, column and kind, so the instances
+of a module and the runs add to one point, and only files in ``rtl/`` count.
+A build's points are those of its top-level testbench, and a unit run adds
+its hits to the points with the same key. The overall figure takes every
+point of the three builds and counts it as hit when any build hit it.
+
+* A line is a source line inside the span of at least one point. It is hit
+  when any point over it was hit.
+* A branch is every point other than a plain block: the taken and the not
+  taken side of each ``if`` (an ``if`` without ``else`` included), each arm
+  of an ``else if`` chain, each ``case`` item including ``default``, and both
+  sides of each ``?:``.
+
+The requirements' figure is 90% of the lines and 90% of the branches, on
+each build and overall. Points that cannot be reached are listed in
+``dv/coverage/exclusions.txt``. A record there names the file, the builds,
+the point kinds and a pattern in the source line, never a line number, so
+that it follows the code as it moves, and it gives its reason. An excluded
+point that is hit fails the target, and a record that matches nothing is
+reported.
+
+The target fails when a build or run fails, when a coverage file is missing
+or holds a line that cannot be parsed, when a build has no top-level run,
+when a figure is under its target, and when a cover point of the test plan
+is not hit or not counted. The cover points are read from the table in the
+test plan and counted from the full build's top-level runs.
+
+The report is ``build/coverage/report.txt``, with the figures per build and
+per file and the exclusions applied. ``uncovered.txt`` lists every point not
+hit with its source line, and ``cover_points.txt`` the count of each cover
+point.
+
+A run that fails for a known issue can be left out with ``COV_KNOWN_FAIL``
+(``full:regs`` for a top-level test, ``unit:lms_core`` for a unit run). The
+target then prints the runs it left out at its start, and the figures
+exclude them. The list is empty.
+
+``make coverage-report`` writes the report again from the results of the
+last run, for a change of the exclusions or of the test plan.
+
+The coverage builds are separate from those of ``make test`` and are
+compiled without C++ optimization. We measured the CPU time of the full
+top-level build with three compile jobs:
+
+=========================================== ==============
+Build                                       CPU
+=========================================== ==============
+``make test`` flags                         3.4 min
+``make test`` flags and ``--coverage-line``  9.3 min
+``--coverage-line`` at ``-O0``               2.1 min
+=========================================== ==============
+
+Sharing the builds of ``make test`` would have added about 6 CPU minutes to
+each of its three builds, about 18 in all. At ``-O0`` the top-level runs are
+six to eight times slower (``random``, ``txon`` and ``adp_own`` took 38, 7.3
+and 3.6 CPU seconds against 4.7, 1.0 and 0.6 at the flags of ``make test``
+with line coverage), which we estimate at 5 to 6 CPU minutes for the full
+build's runs and about one for each reduced build. The separate builds at
+``-O0`` thus cost about 14 CPU minutes, leave ``make test`` as it was, and
+let ``make coverage`` run on its own. The unit testbenches are built at
+``-O0`` too. ``COV_JOBS`` targets run at a time, each compile with
+``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` jobs.
+
+On the shared 8-core machine, with a load of 20 to 29 from other work,
+``make coverage COV_JOBS=3`` took 36 minutes (26 CPU minutes) with the full
+and nocross top-level builds already in place, 21 minutes (15.5 CPU minutes)
+with every build but noadp in place, and 11 minutes (13.3 CPU minutes) with
+every build in place, when only the runs and the report are left. The longest chain is the
+``tmo_lms_core`` unit, whose build and run at ``-O0`` took 6 and 14 minutes
+there. The time on an idle CI machine has not been measured.
 
 Mutants
 -------

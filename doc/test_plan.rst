@@ -352,36 +352,93 @@ Cover points
 
 The points are counted by name in every run and printed in its cover table.
 The covergroups of ``dv/tb/tb_coverage.svh`` sample the same events, and
-Verilator reports them (``--coverage-user``). Targets are not enforced yet.
+Verilator reports them (``--coverage-user``). ``make coverage`` reads the
+names from the table below, sums their counts over the full build's
+Verilator runs, and fails if any point is not hit or not counted.
 
-======================== =======================================================
-Point                    Event
-======================== =======================================================
-swap.lane0, swap.lane1   a swap fired on lane 0 or lane 1
-swap.odd_count           a swap fired on a beat with an odd lane-0 index
-swap.next_beat           swaps fired in consecutive beats
-swap.wrap                a swap fired on the beat at 2^64-2 or 0
-swap.late_drop           a moving sync dropped an entry
-reject.full, .lead,      SWAP_STATUS showed the reason after a rejected push
-.order
-sync.moved_beat, _gap    a sync moved the count, pulsed with the beat or in a gap
-sync.reload_beat, _gap   a sync reloaded the running count
-sync.multi_pulse         several pulses before one beat
-sync.move_in_push_check  a sync moved the count while a push was in its check
-sat.bfg, .cnv, .out      a saturation counter or STATUS bit was seen set
-mode.bypass, _toggle     beats in bypass, bypass changed between beats
-mode.tx_en_off           beats with TX_EN clear
-mode.gain_above_one      beats with OUT_GAIN above 16384
-mode.txon_delayed        beats with TXON_DLY not zero
-gap.none to gap.long     clocks without a beat before a beat: 0, 1, 2-3, 4-15, 16+
-flush.entries            FLUSH removed host entries
-axi.slverr               a write answered SLVERR
-axi.b_backpressure,      BVALID or RVALID held against a low ready
+========================== =====================================================
+Point                      Event
+========================== =====================================================
+swap.lane0, swap.lane1     a swap fired on lane 0 or lane 1
+swap.odd_count             a swap fired on a beat with an odd lane-0 index
+swap.next_beat             swaps fired in consecutive beats
+swap.wrap                  a swap fired on the beat at 2^64-2 or 0
+swap.late_drop             a moving sync dropped an entry
+reject.full, reject.lead,  SWAP_STATUS showed the reason after a rejected push
+reject.order
+sync.moved_beat,           a sync moved the count, pulsed with the beat or in a
+sync.moved_gap             gap
+sync.reload_beat,          a sync reloaded the running count, pulsed with the
+sync.reload_gap            beat or in a gap
+sync.multi_pulse           several pulses before one beat
+sync.move_in_push_check    a sync moved the count while a push was in its check
+sat.bfg, sat.cnv, sat.out  a saturation counter or STATUS bit was seen set
+mode.bypass                beats in bypass
+mode.bypass_toggle         bypass changed between beats
+mode.tx_en_off             beats with TX_EN clear
+mode.gain_above_one        beats with OUT_GAIN above 16384
+mode.txon_delayed          beats with TXON_DLY not zero
+gap.none, gap.one,         clocks without a beat before a beat: 0, 1, 2-3, 4-15
+gap.short, gap.medium,     and 16 or more
+gap.long
+flush.entries              FLUSH removed host entries
+axi.slverr                 a write answered SLVERR
+axi.b_backpressure,        BVALID or RVALID held against a low ready
 axi.r_backpressure
-axi.read_write_same_edge a read and a write to one address in one clock
-axi.first_after_reset    a transfer accepted at the edge where the readies rose
-reset.mid_traffic        reset asserted with beats flowing
-======================== =======================================================
+axi.read_write_same_edge   a read and a write to one address in one clock
+axi.first_after_reset      a transfer accepted at the edge where the readies rose
+reset.mid_traffic          reset asserted with beats flowing
+========================== =====================================================
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` from the
+Verilator runs of this testbench and of the unit testbenches, and checks the
+cover points above. Which runs count on which build, and how lines and
+branches are counted, is given in the build flow notes (Build flow,
+Coverage). The requirements' figure is 90% of the lines and 90% of the
+branches on each build and overall. Measured by ``make coverage``:
+
+========= =================== =================== =========
+Build     Lines               Branches            Excluded
+========= =================== =================== =========
+full      99.9% (3280/3282)   99.2% (1451/1463)   44
+nocross   99.9% (3253/3255)   99.0% (1425/1439)   52
+noadp     100% (657/657)      100% (264/264)      5
+overall   99.9% (3291/3293)   99.2% (1453/1465)   44
+========= =================== =================== =========
+
+All 35 cover points were hit. The exclusions are a default that a full case
+makes unreachable (read group 0 of ``tmo_csr``), the defaults of the
+``tmo_lms_seq`` and ``tmo_lms_wb`` state machines, whose unused codes are
+never loaded, the constant function of the Farrow table, which runs only at
+elaboration, and points that the parameters of one build tie off (the cross
+matrix of ``tmo_lms_ldl`` and ``tmo_lms_dc`` without cross terms, the engine
+inputs of ``tmo_cnv_bank`` and ``tmo_csr`` without the adaptation side).
+
+These branches were not hit on the full build:
+
+* ``tmo_cnv_bank``: an engine coefficient write. No top-level test takes a
+  block through alignment and LMS, since the testbench model cannot follow
+  the engine's write clocks from the ports, and the ``tmo_lms`` unit
+  testbench holds a model of the banks in its place.
+* ``tmo_lms_regs``: a rejection counter stopping at 2^32 - 1, which is not
+  reached in simulation time.
+* ``tmo_aln_fine``: the refined delay clamped at its maximum and minimum,
+  and a wait for the divider. ``tmo_aln_gain``: the shift above S_BASE and
+  a wait for the divider.
+* ``tmo_lms_seq``: a count-moving sync in the clock where the lead is added
+  to the sampled count, which restarts the forming, and a saturated LMS
+  pass. ``tmo_lms_wsum``: a round up at the top of the range, which keeps
+  the truncated value.
+
+Without cross terms the same points are missed, together with the ``over``
+limit of ``tmo_aln_far_sum`` and the right shift of ``tmo_aln_gain``.
+
+The ``tmo_in`` unit testbench has no build parameters, so it counts on every
+build. It drives engine pushes, so on the noadp build it hits points of
+``tmo_swq`` whose inputs that build ties low.
 
 Running
 -------
