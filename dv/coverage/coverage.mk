@@ -20,7 +20,7 @@ COV_UNIT_JOBS ?= 2
 # Runs that fail for a listed known issue, as BUILD:TEST for the top level
 # and unit:NAME for a unit run. They are left out of the figures, and the
 # target says so on every run.
-COV_KNOWN_FAIL ?=
+COV_KNOWN_FAIL ?= $(addprefix full:,$(TB_KNOWN_FAIL))
 
 # TOP LEVEL
 # The same sources, parameters, seeds and verdict as make test
