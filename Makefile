@@ -9,9 +9,10 @@ TOP          := tmo_dpd
 TEST_TARGETS :=
 TEST_JOBS    ?= $(shell nproc)
 
-# Units whose own tests pass and whose mutants are all killed or proved
-# equivalent. tmo_out has no row yet.
-MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln tmo_lms
+# Units whose own tests pass and whose mutants are all killed, proved
+# equivalent or waived (dv/mutants/waived.tsv). tmo_out, tmo_cap, tmo_div and
+# tmo_adp drew no row.
+MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln tmo_lms tmo_lms_core
 
 .DEFAULT_GOAL := help
 

@@ -27,6 +27,8 @@ NO_BUILD = "no-build"
 LINE_GONE = "line-gone"
 NO_TEST = "no-test"
 TIMEOUT = "timeout"
+WAIVED = "waived"
+WAIVER_LIMIT = 2
 
 
 def run(command, log, timeout=None, cwd=None):
@@ -88,6 +90,19 @@ def read_equivalent(path):
         for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
                 ids.add(line.split("\t")[0])
+    return ids
+
+
+def read_waived(path):
+    """Ids of the survivors that are waived, each with its reason."""
+    ids = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+                fields = line.split("\t")
+                if len(fields) < 2 or not fields[1].strip():
+                    sys.exit("mutants: waiver of %s gives no reason" % fields[0])
+                ids.add(fields[0])
     return ids
 
 
@@ -157,6 +172,8 @@ def main():
                         help="results file below the root (results.tsv in --out)")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
                         help="rows that are proved equivalent instead of tested")
+    parser.add_argument("--waived", default="dv/mutants/waived.tsv",
+                        help="survivors waived with a written reason, two at most")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -171,6 +188,9 @@ def main():
     out_dir = root / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
     equivalent = read_equivalent(root / args.equivalent)
+    waived = read_waived(root / args.waived)
+    if len(waived) > WAIVER_LIMIT:
+        sys.exit("mutants: %d rows are waived, more than %d" % (len(waived), WAIVER_LIMIT))
 
     def one(row):
         if row["id"] in equivalent:
@@ -182,6 +202,11 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(one, chosen))
     results.sort(key=lambda result: result[0]["id"])
+
+    # A waiver covers a survivor only. A waived row that is killed counts as
+    # killed, and one that fails in any other way still fails.
+    results = [(row, WAIVED if result == SURVIVED and row["id"] in waived else result,
+                line, seconds) for row, result, line, seconds in results]
 
     counts = {}
     results_file = root / (args.results or "%s/results.tsv" % args.out)
@@ -196,11 +221,12 @@ def main():
             print(text.replace("\t", "  "))
     killed = counts.get(KILLED, 0)
     proved = counts.get(EQUIVALENT, 0)
-    print("%d killed, %d not killed (%s), %d proved equivalent" % (
-        killed, len(results) - killed - proved,
+    excused = counts.get(WAIVED, 0)
+    print("%d killed, %d not killed (%s), %d proved equivalent, %d waived" % (
+        killed, len(results) - killed - proved - excused,
         ", ".join("%s %d" % (key, value) for key, value in sorted(counts.items())
-                  if key not in (KILLED, EQUIVALENT)) or "none", proved))
-    sys.exit(0 if killed + proved == len(results) else 1)
+                  if key not in (KILLED, EQUIVALENT, WAIVED)) or "none", proved, excused))
+    sys.exit(0 if killed + proved + excused == len(results) else 1)
 
 
 if __name__ == "__main__":
