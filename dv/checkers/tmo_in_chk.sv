@@ -355,6 +355,7 @@ module tmo_in_fv_chk (
   localparam logic signed [63:0] BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
   localparam logic signed [63:0] GAP = TMO_MIN_GAP;
   localparam logic [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
+  localparam logic [1:0] ENG_VERDICT_AGE = TMO_PUSH_CLK;
 
   // LAST CLOCK
   logic        host_req_q;
@@ -490,7 +491,9 @@ module tmo_in_fv_chk (
   end
 
   // VERDICT AGE
-  // A new request may follow its verdict with no clock between.
+  // A new request may follow its verdict with no clock between. The engine's
+  // age counts from the clock before its accept edge, and a revert that a
+  // sync restarts counts from the clock of that sync's pulse, a clock later.
   logic [1:0] host_age_q;
   logic [1:0] eng_age_q;
   logic       eng_clean_q;
@@ -498,8 +501,8 @@ module tmo_in_fv_chk (
   logic       host_done_q;
   logic       eng_done_q;
   wire  [1:0] host_age = (!host_req_q || host_done_q || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
-  wire  [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
-      eng_age_q + 2'd1;
+  wire  [1:0] eng_age = (!eng_req_q || eng_done_q) ? 2'd0 :
+      (eng_revert_q && in_sync_s1) ? 2'd1 : eng_age_q + 2'd1;
   wire eng_clean = (eng_age == 2'd0 || eng_clean_q) &&
       (eng_push_revert || (!in_sync_s1 && !eng_flush));
 
@@ -574,8 +577,8 @@ module tmo_in_fv_chk (
   else $error("host verdict %0b at age %0d", in_push_done, host_age);
 
   a_fv_engine_verdict :
-  assert property (ages_checked |-> (!in_eng_push_done || eng_age == VERDICT_AGE) &&
-      (!(eng_push_req && eng_age == VERDICT_AGE && eng_clean) || in_eng_push_done))
+  assert property (ages_checked |-> (!in_eng_push_done || eng_age == ENG_VERDICT_AGE) &&
+      (!(eng_push_req && eng_age == ENG_VERDICT_AGE && eng_clean) || in_eng_push_done))
   else
     $error(
         "engine verdict %0b at age %0d, request %0b, revert %0b, clean %0b, sync %0b, flush %0b",
