@@ -239,8 +239,7 @@ adp_revert    a continuous run whose first block passes and swaps to bank 1,    
               with ERR_BOUND written to 0 during its capture so that the second
               block copies it: the second block halts with ERROR after a revert
               push (revert pushed, previous set), the revert fires and bank 0 is
-              active again, bank 1 keeps the first candidate; a known failure,
-              see Running
+              active again, bank 1 keeps the first candidate
 adp_norm      NORM_BOUND 0 and a single-block run: the candidate is formed and     R7
               dropped, halt reason NORM, COEF_NORM not zero, BLOCKS 0, no
               ADP_DONE, banks unchanged
@@ -455,14 +454,10 @@ target, and a run of it that passes is listed as well.
 Known failures
 --------------
 
-``adp_revert`` fails in both simulators on one output beat. The engine's
-revert push request rises in the clock that ends at edge e, and the
-specification gives the revert entry the index C + 66, where C is the count
-after e. The model fires the revert on the beat with lane-0 index C + 66
-(238030 with seed 1). The design already outputs bank 0 on the beat before
-it, with lane-0 index C + 64 (238028), so it forms the index from the count
-before edge e. The entry still passes LEAD, because it is exactly 64 ahead
-of the count its check starts against. Every other check of the test
+No test is listed in ``TB_KNOWN_FAIL`` now. ``adp_revert`` was, because the
+design started the check of an engine push one clock before its accept edge
+and gave the revert entry the index C + 64, where the specification gives
+C + 66. The check now starts in the clock after the accept edge, and the test
 passes. A run counts as passed only with exit code 0 and a
 ``result=PASS`` summary, so a run that crashed or never started counts as
 failed. One test alone:
@@ -709,8 +704,8 @@ it reaches any of these cases, so it is not counted here.
        the netlist.
      - ``make synth`` (stage timing)
    * - A2 (sync from the forming of the index to the arm)
-     - Missing. ``adp_revert`` checks the revert index at the top and is a
-       known failure. No top-level test aims a sync at the engine's push.
+     - Missing. ``adp_revert`` checks the revert index at the top, but no
+       top-level test aims a sync at the engine's push.
      - test_unit_in, test_unit_lms
    * - A3
      - Missing. No top-level test cancels an engine push with a sync.
