@@ -74,7 +74,13 @@ set_reset_inputs [env_or TMO_RESET rst_n]
 read_sdc [env_or TMO_SDC ""]
 
 # BUILD
-synthesize -effort $effort
+# The stage files guide a later equivalence proof of this netlist.
+set synth_args [list -effort $effort]
+set stages [env_or TMO_STAGES ""]
+if {$stages ne ""} {
+  lappend synth_args -stages [file normalize $stages]
+}
+synthesize {*}$synth_args
 
 # RESULTS
 write_netlist $out_dir/$top.v

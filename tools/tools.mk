@@ -44,8 +44,9 @@ tmo_elab = $(SYN_EXE) --no-guess lint --top $(2) --rules chip --no-latches --lan
   || { cat $(4); echo "elab: $(2) $(3) failed, log in $(4)"; exit 1; }
 
 # SYNTHESIS
-# $(call tmo_synth,FILELIST,TOP,PARAMS,OUT_DIR,KEEP)
+# $(call tmo_synth,FILELIST,TOP,PARAMS,OUT_DIR,KEEP,STAGES)
 # KEEP names modules that stay apart in the netlist, for area per module.
+# STAGES, when given, is a folder for the stage files of an equivalence proof.
 # Settings come from syn/asap7.mk. The summary takes the layout estimate
 # (FLOW-040) from the log beside the ideal-clock figures of the script.
 SYNTH_THREADS ?= $(shell nproc)
@@ -55,7 +56,7 @@ tmo_synth = mkdir -p $(4) && \
   TMO_LIBS='$(WC_LIB_FILES)' TMO_DONT_USE='$(DONT_USE_CELLS)' \
   TMO_TIEHI='$(TIEHI_CELL_AND_PORT)' TMO_TIELO='$(TIELO_CELL_AND_PORT)' \
   TMO_SDC='$(SDC_FILE)' TMO_PERIOD='$(CLOCK_PERIOD)' TMO_THREADS='$(SYNTH_THREADS)' \
-  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' \
+  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' TMO_STAGES='$(6)' \
   $(SYN_EXE) $(TOOLS_DIR)synth.tcl > $(4)/synth.log 2>&1 \
   || { tail -n 40 $(4)/synth.log; echo "synth: failed, log in $(4)/synth.log"; exit 1; } ; \
   { echo; sed -n -E \
@@ -69,3 +70,55 @@ tmo_check_tools = for tool in $(TMO_TOOLS); do \
     if command -v $$tool > /dev/null 2>&1; then echo "found $$tool"; \
     else echo "missing $$tool"; missing=1; fi; \
   done; test -z "$$missing"
+
+# EQUIVALENCE REFERENCE
+# $(call tmo_ref,FILELIST,TOP,PARAMS,OUT_DIR,LIBS)
+# The RTL as one flat module of word-level cells. Cells of LIBS (the RAM
+# macros) stay boxes, so the proof compares them at their pins.
+tmo_ref = mkdir -p $(4) && $(SYN_EXE) ref --top $(2) $(addprefix -G ,$(3)) \
+  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix --lib ,$(5)) -F $(1) \
+  -o $(4)/ref.v --findings $(4)/ref.findings > $(4)/ref.log 2>&1 \
+  || { tail -n 20 $(4)/ref.log; echo "ref: $(2) failed, log in $(4)/ref.log"; exit 1; }
+
+# LAYOUT
+# $(call tmo_pnr,CONFIG,WORK_DIR,TARGETS,VARIABLES)
+# The stock flow with the router as its OpenROAD. VARIABLES are extra
+# make variables for the flow (the unit, its netlist and its die).
+PNR_FLOW_HOME ?= $(FLOW_HOME)
+PNR_THREADS   ?= 3
+tmo_pnr = $(MAKE) --no-print-directory -f $(PNR_FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) WORK_HOME=$(2) FLOW_HOME=$(PNR_FLOW_HOME) \
+  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS) $(4) $(3)
+
+# EQUIVALENCE OF A ROUTED NETLIST
+# $(call tmo_lec,DIR,TOP,REF_DIR,NETLIST,LIBS,STAGES)
+# REF_DIR holds the output of tmo_ref. The proof runs in DIR, a real folder,
+# with the inputs copied one folder below it. Synthesis renames registers, so
+# they are matched by the proof, not by name (mode settled: any power-up, four
+# clocks before the ports are compared). Fill, tap and decap cells are left
+# out of the netlist before it comes here.
+# DIR/lec.txt gets one line: "proved", or "not proved" with the exit code
+# (1 not equivalent, 2 no answer, 3 to 5 refused or not run).
+PNR_LEC_WALL ?= 1800
+tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in && mkdir -p $$dir/in && \
+  cp $(3)/ref.v $(3)/ref.v.boxes $(4) $$dir/in/ && \
+  cp -r $(6) $$dir/in/stages && \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/$(notdir $(4))', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(2)'"; \
+    echo "verilog_design2_top: '$(2)'"; \
+    echo "liberty_files: [$$(echo $(5) | sed 's/ /, /g')]"; \
+    echo "mode: settled"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: ['clk']"; \
+    echo "hints: ['in/stages']"; \
+    echo "report_json: 'lec.json'"; \
+    echo "log_file: 'lec.log'"; \
+    echo "threads: $(PNR_THREADS)"; \
+    echo "budget_wall_s: $(PNR_LEC_WALL)"; } > $$dir/job.yaml && \
+  { cd $$dir && $(LEC_EXE) --config job.yaml > lec.out 2>&1; status=$$?; } ; \
+  if [ $$status -eq 0 ]; then echo proved > lec.txt; \
+  else echo "not proved ($$status)" > lec.txt; tail -n 20 lec.out; fi; \
+  echo "lec: $(2) $$(cat lec.txt)"; test $$status -eq 0
