@@ -17,6 +17,7 @@ MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln
 
 include tools/tools.mk
 include syn/asap7.mk
+include syn/pnr.mk
 include dv/tb/tb.mk
 include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
@@ -43,6 +44,7 @@ help:
 	@echo "make test          every test target: $(or $(strip $(TEST_TARGETS)),none defined)"
 	@echo "make elab          synthesis lint of every build: no latch, loop, undriven or multiply driven net"
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
+	@echo "make pnr           synthesis, layout, timing and equivalence of each unit in PNR_UNITS, into build/pnr"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
 	@echo "make mutant_tb_T   one test T of the top-level testbench in the simulator, for a mutant row"

@@ -1,0 +1,34 @@
+# DESIGN
+# The unit, its netlist and its size come from syn/pnr.mk.
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(TMO_UNIT_TOP)
+export DESIGN_NICKNAME     = $(TMO_UNIT)
+export SYNTH_NETLIST_FILES = $(TMO_UNIT_NETLIST)
+export SDC_FILE            = $(TMO_ROOT)/syn/tmo_dpd.sdc
+
+# CORNERS
+# Layout repairs against the slow corner and times both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Only tmo_cap holds the capture RAMs. Their library is single-corner, so
+# both corners read the same file.
+ifneq ($(strip $(TMO_UNIT_MACROS)),)
+export ADDITIONAL_LEFS = $(foreach macro,$(TMO_UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TMO_UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= $(TMO_UNIT_UTILIZATION)
+export PLACE_DENSITY    ?= $(TMO_UNIT_DENSITY)
+
+# TIMING
+# Hold is repaired with a margin at the fast corner, where the flops'
+# clock-to-output is shortest.
+export HOLD_SLACK_MARGIN  ?= 10
+export SETUP_SLACK_MARGIN ?= 0

@@ -1,0 +1,79 @@
+# LAYOUT
+# Each unit is synthesized alone, laid out by the stock flow with
+# syn/config.mk, timed at both corners and proved equal to its RTL.
+PNR_DIR    := $(BUILD_DIR)/pnr
+PNR_CONFIG := $(TMO_ROOT)/syn/config.mk
+PNR_UNITS  ?= tmo_in tmo_out tmo_csr tmo_div tmo_cap
+
+# Every unit that has a layout target, pnr-<unit>. tmo_aln and tmo_lms are
+# too large to lay out whole, so their sub-units stand in for them.
+PNR_ALN_UNITS := tmo_aln_sq tmo_aln_wmul tmo_aln_coarse tmo_aln_farrow tmo_aln_pow8 \
+  tmo_aln_corr3 tmo_aln_err tmo_aln_fine tmo_aln_gain
+PNR_LMS_UNITS := tmo_lms_regs tmo_lms_seq tmo_lms_wb
+PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_UNITS) \
+  $(PNR_LMS_UNITS) tmo_bfg_lane tmo_cnv_slice
+
+# UNITS
+# PNR_TOP_<unit> is the module (the unit's own name by default),
+# PNR_PARAMS_<unit> its parameters and PNR_MACROS_<unit> its RAM macros.
+# The parameters are those of the full build's instances. The slice is the
+# largest, with eight terms.
+PNR_PARAMS_tmo_csr      := CROSS_EN=1 ADP_EN=1
+PNR_PARAMS_tmo_cnv_bank := TERMS=47 LANES=2 CSLOT_W=56
+PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 SUM_W=31
+PNR_PARAMS_tmo_bfg_lane := CROSS_EN=1
+PNR_PARAMS_tmo_lms_wb   := CROSS_EN=1
+PNR_MACROS_tmo_cap      := fakeram7_2048x39
+
+PNR_UTILIZATION ?= 40
+PNR_DENSITY     ?= 0.60
+
+pnr_top         = $(or $(PNR_TOP_$(1)),$(1))
+pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION))
+pnr_density     = $(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY))
+pnr_macro_libs  = $(foreach macro,$(PNR_MACROS_$(1)),$(LIB_DIR)/$(macro).lib)
+
+# The flow's variables for one unit: $(call pnr_vars,UNIT)
+pnr_vars = TMO_ROOT=$(TMO_ROOT) TMO_UNIT=$(1) TMO_UNIT_TOP=$(call pnr_top,$(1)) \
+  TMO_UNIT_NETLIST=$(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v \
+  TMO_UNIT_MACROS='$(PNR_MACROS_$(1))' TMO_UNIT_UTILIZATION=$(call pnr_utilization,$(1)) \
+  TMO_UNIT_DENSITY=$(call pnr_density,$(1))
+
+# Seconds since a start time, appended to the unit's times.txt
+pnr_time = echo "$(2) $$(( $$(date +%s) - $(3) )) s" >> $(PNR_DIR)/$(1)/times.txt
+
+PNR_TARGETS := $(addprefix pnr-,$(PNR_ALL_UNITS))
+
+$(PNR_TARGETS): SYNTH_THREADS = $(PNR_THREADS)
+
+.PHONY: pnr pnr-table $(PNR_TARGETS)
+
+# Every unit runs even after one fails, and the table then fails on it.
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	  python3 $(TMO_ROOT)/syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	  exit $$status
+
+pnr-table:
+	@python3 $(TMO_ROOT)/syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+$(PNR_TARGETS): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@start=$$(date +%s); \
+	  $(call tmo_synth,$(RTL_FILELIST),$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/synth,,$(PNR_DIR)/$*/synth/stages) > /dev/null \
+	  && $(call pnr_time,$*,synthesis,$$start)
+	@$(call tmo_ref,$(RTL_FILELIST),$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/ref,$(call pnr_macro_libs,$*))
+	@start=$$(date +%s); \
+	  TMO_RESET_TIMED=1 $(call tmo_pnr,$(PNR_CONFIG),$(PNR_DIR)/$*/flow,finish,$(call pnr_vars,$*)) \
+	    > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr: $* layout failed, log in $(PNR_DIR)/$*/flow.log"; exit 1; }; \
+	  $(call pnr_time,$*,layout,$$start)
+	@TMO_RESET_TIMED=1 TMO_REPORT_DIR=$(PNR_DIR)/$*/report \
+	  $(call tmo_pnr,$(PNR_CONFIG),$(PNR_DIR)/$*/flow,run,$(call pnr_vars,$*) \
+	    RUN_SCRIPT=$(TMO_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_tmo_report) \
+	    > $(PNR_DIR)/$*/report.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/report.log; echo "pnr: $* report failed"; exit 1; }
+	@cat $(PNR_DIR)/$*/report/layout.rpt
+	@start=$$(date +%s); mkdir -p $(PNR_DIR)/$*/lec; \
+	  $(call tmo_lec,$(PNR_DIR)/$*/lec,$(call pnr_top,$*),$(PNR_DIR)/$*/ref,$(PNR_DIR)/$*/report/routed.v,$(WC_NLDM_LIB_FILES) $(call pnr_macro_libs,$*),$(PNR_DIR)/$*/synth/stages); \
+	  status=$$?; $(call pnr_time,$*,equivalence,$$start); exit $$status
