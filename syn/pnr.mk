@@ -42,11 +42,17 @@ pnr_vars = TMO_ROOT=$(TMO_ROOT) TMO_UNIT=$(1) TMO_UNIT_TOP=$(call pnr_top,$(1)) 
 # Seconds since a start time, appended to the unit's times.txt
 pnr_time = echo "$(2) $$(( $$(date +%s) - $(3) )) s" >> $(PNR_DIR)/$(1)/times.txt
 
+# The proof of the routed netlist: $(call pnr_proof,UNIT)
+pnr_proof = start=$$(date +%s); mkdir -p $(PNR_DIR)/$(1)/lec; \
+  sed -i '/^equivalence /d' $(PNR_DIR)/$(1)/times.txt; \
+  $(call tmo_lec,$(PNR_DIR)/$(1)/lec,$(call pnr_top,$(1)),$(PNR_DIR)/$(1)/ref,$(PNR_DIR)/$(1)/report/routed.v,$(WC_NLDM_LIB_FILES) $(call pnr_macro_libs,$(1)),$(PNR_DIR)/$(1)/synth/stages); \
+  status=$$?; $(call pnr_time,$(1),equivalence,$$start); exit $$status
+
 PNR_TARGETS := $(addprefix pnr-,$(PNR_ALL_UNITS))
 
 $(PNR_TARGETS): SYNTH_THREADS = $(PNR_THREADS)
 
-.PHONY: pnr pnr-table $(PNR_TARGETS)
+.PHONY: pnr pnr-table $(PNR_TARGETS) $(addprefix pnr-proof-,$(PNR_ALL_UNITS))
 
 # Every unit runs even after one fails, and the table then fails on it.
 pnr:
@@ -74,6 +80,8 @@ $(PNR_TARGETS): pnr-%:
 	    > $(PNR_DIR)/$*/report.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/report.log; echo "pnr: $* report failed"; exit 1; }
 	@cat $(PNR_DIR)/$*/report/layout.rpt
-	@start=$$(date +%s); mkdir -p $(PNR_DIR)/$*/lec; \
-	  $(call tmo_lec,$(PNR_DIR)/$*/lec,$(call pnr_top,$*),$(PNR_DIR)/$*/ref,$(PNR_DIR)/$*/report/routed.v,$(WC_NLDM_LIB_FILES) $(call pnr_macro_libs,$*),$(PNR_DIR)/$*/synth/stages); \
-	  status=$$?; $(call pnr_time,$*,equivalence,$$start); exit $$status
+	@$(call pnr_proof,$*)
+
+# The proof alone, on the files of an earlier layout
+$(addprefix pnr-proof-,$(PNR_ALL_UNITS)): pnr-proof-%:
+	@$(call pnr_proof,$*)
