@@ -70,13 +70,21 @@ set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set drc_count "missing"
 if {[file exists $drc_file]} {
   set drc_count 0
+  set text_lines 0
   set fh [open $drc_file r]
   foreach line [split [read $fh] "\n"] {
+    if {[string trim $line] ne ""} {
+      incr text_lines
+    }
     if {[regexp {^\s*violation type:} $line]} {
       incr drc_count
     }
   }
   close $fh
+  # A report with text but no violation found in it is not a clean one.
+  if {$text_lines > 0 && $drc_count == 0} {
+    set drc_count "unreadable"
+  }
   file copy -force $drc_file $out_dir/route_drc.rpt
 }
 
