@@ -10,24 +10,28 @@ script prints the test and mutant summaries and the time of each part.
 Targets
 -------
 
-=================== ==========================================================
-Target              What it runs
-=================== ==========================================================
-``lint``            Verilator ``-Wall`` and slang on each build, Verible lint
-                    and the Verible format check of ``rtl/*.v``
-``test``            every target in ``TEST_TARGETS``, in parallel
-``elab``            synthesis lint of each build
-``synth``           synthesis of the full build at the slow corner
-``nmse``            NMSE of the datapath against the double-precision model
-``mutants``         the mutants of the units in ``MUTANT_UNITS``
-``mutant_tb_<t>``   test ``<t>`` of the top-level testbench, full build, in
-                    the simulator alone
-``mutant_unit_<u>`` one simulator run of a unit testbench (``in``, ``csr``,
-                    and each from a random start state)
-``format-check``    the Verible format check alone
-``check-tools``     the executables that CI needs are on ``PATH``
-``clean``           removes ``build/``
-=================== ==========================================================
+===================== ==========================================================
+Target                What it runs
+===================== ==========================================================
+``lint``              Verilator ``-Wall`` and slang on each build, Verible lint
+                      and the Verible format check of ``rtl/*.v``
+``test``              every target in ``TEST_TARGETS``, in parallel
+``elab``              synthesis lint of each build
+``synth``             synthesis of the full build at the slow corner
+``pnr``               synthesis, layout, timing at both corners and equivalence
+                      of each unit in ``PNR_UNITS``
+``pnr-<unit>``        the same for one unit
+``pnr-proof-<unit>``  the equivalence proof alone, on an earlier layout
+``nmse``              NMSE of the datapath against the double-precision model
+``mutants``           the mutants of the units in ``MUTANT_UNITS``
+``mutant_tb_<t>``     test ``<t>`` of the top-level testbench, full build, in
+                      the simulator alone
+``mutant_unit_<u>``   one simulator run of a unit testbench (``in``, ``csr``,
+                      and each from a random start state)
+``format-check``      the Verible format check alone
+``check-tools``       the executables that CI needs are on ``PATH``
+``clean``             removes ``build/``
+===================== ==========================================================
 
 Builds
 ------
@@ -94,6 +98,116 @@ written reason in the SDC:
 * the synchronized reset net is ideal in synthesis, because it stays
   unbuffered until placement. Its recovery checks are timed after layout,
   where ``TMO_RESET_TIMED`` is set in the environment.
+
+Layout
+------
+
+The full build has about 636,000 cells, far more than one layout run takes
+in reasonable time, so we lay it out unit by unit. ``make pnr`` runs, for each
+unit in ``PNR_UNITS``:
+
+* synthesis of the unit alone at the slow corner, with the stage files that
+  guide the equivalence proof;
+* the stock OpenROAD flow on ASAP7, from the synthesized netlist to the final
+  layout, with the router standing in for OpenROAD;
+* a report script (``syn/pnr_report.tcl``) that loads the final layout,
+  extracts the routed wires and times them at both corners;
+* an equivalence proof of the routed netlist against the unit's RTL.
+
+The flow's settings are in ``syn/config.mk`` under the flow's own variable
+names, and the make rules in ``syn/pnr.mk``. The constraints are those of
+``syn/tmo_dpd.sdc``, which every unit shares with the full build. Layout is
+not part of CI.
+
+Units
+~~~~~
+
+``PNR_UNITS`` holds ``tmo_in``, ``tmo_out``, ``tmo_csr``, ``tmo_div`` and
+``tmo_cap`` by default, and ``pnr-<unit>`` also takes the units below, each
+with the parameters of its instance in the full build:
+
+* ``tmo_cnv_bank`` (47 terms, two lanes) and ``tmo_cnv_slice`` with eight
+  terms, the largest slice;
+* ``tmo_bfg_lane``, one lane of ``tmo_bfg``, with cross terms;
+* the sub-units of ``tmo_aln``: ``tmo_aln_sq``, ``tmo_aln_wmul``,
+  ``tmo_aln_coarse``, ``tmo_aln_farrow``, ``tmo_aln_pow8``,
+  ``tmo_aln_corr3``, ``tmo_aln_err``, ``tmo_aln_fine`` and ``tmo_aln_gain``;
+* the sub-units of ``tmo_lms``: ``tmo_lms_regs``, ``tmo_lms_seq`` and
+  ``tmo_lms_wb``.
+
+Note that the logic of ``tmo_aln`` and ``tmo_lms`` outside these sub-units,
+``tmo_lms_core``, the other slices and the adder trees of ``tmo_cnv``, and the
+histogram logic of ``tmo_bfg`` are not laid out by any target.
+
+``tmo_cap`` holds the four capture RAMs, each a ``fakeram7_2048x39`` macro of
+the platform, whose LEF and Liberty the flow reads only for that unit. The
+macro's Liberty has one corner, so both corners read the same file.
+``PNR_TOP_<unit>``, ``PNR_PARAMS_<unit>`` and ``PNR_MACROS_<unit>`` give a
+unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
+``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
+density (0.60). ``make pnr`` lays out one unit at a time, and each flow
+takes three threads (``PNR_THREADS``).
+
+Corners and constraints
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Layout repairs timing against the slow corner (WC, SS cells) and times both
+WC and the fast corner (BC, FF cells). Every data port has a maximum delay of
+a third of the period (671 ps) and a minimum of 20 ps, in and out. The clock
+of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
+
+Note that the port delays count from the ideal clock edge, while the unit's
+registers see the clock after its own tree. A unit with a long clock tree
+(``tmo_cap``, whose RAM macros give 135 to 323 ps of latency) therefore has
+input hold paths that are shorter than they would be at the top, where the
+neighbouring registers sit on the same tree.
+
+The reset differs between the top and a unit. At the top, ``rst_n`` only
+reaches the reset synchronizer and is a false path. A unit laid out alone
+takes the synchronized reset on its own ``rst_n``, so there the port has the
+same minimum and maximum delays as a data port and its recovery and removal
+checks are timed. The SDC tells the two apart by the net ``rst_sync_n``,
+which only the top holds. Synthesis keeps the reset ideal, and layout, where
+``TMO_RESET_TIMED`` is set, buffers and times it.
+
+Checks
+~~~~~~
+
+A unit passes when every signal net with two or more pins carries a routed
+wire, the router's last report lists no violation, the worst setup and hold
+slacks at both corners are zero or more, and the routed netlist is proved
+equal to the RTL. Synthesis renames and merges registers, and drops those
+that keep their reset value for good, so the proof pairs registers itself
+rather than by name. It starts both designs from a reset (``rst_n`` low for
+two clocks) and compares the outputs on every later clock (mode ``reset``),
+with the RAM macros compared at their pins. Fill, tap and decap cells are
+left out of the routed netlist first, because they hold no logic. Any other answer than a proof, including a time-out after
+``PNR_LEC_WALL`` seconds (1,800 by default), fails the unit.
+
+``syn/pnr_table.py`` prints one row per unit: cells (without fill, tap and
+decap cells), cell area, utilization of the core, the four slacks, unrouted
+nets, violations, the result of the proof and the layout time. A missing
+report, a missing or unreadable field, a negative slack, an unrouted net, a
+violation or a missing proof fails it, and ``make pnr`` with it.
+``make pnr-table`` prints the table again from ``build/pnr/``.
+
+Files
+~~~~~
+
+Each unit writes into ``build/pnr/<unit>/``:
+
+=================== ==========================================================
+Folder or file      Contents
+=================== ==========================================================
+``synth/``          the unit's netlist, synthesis reports and stage files
+``ref/``            the RTL written flat for the proof
+``flow/``           the flow's ``results/``, ``reports/`` and ``logs/``
+``report/``         ``layout.rpt`` (the table's fields), setup and hold paths
+                    at each corner, the router's violations, the extracted
+                    wires and the netlist for the proof
+``lec/``            the proof's job, log and ``lec.txt``
+``times.txt``       seconds taken by synthesis, layout and the proof
+=================== ==========================================================
 
 Mutants
 -------
