@@ -27,8 +27,6 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION ?= $(TMO_UNIT_UTILIZATION)
 export PLACE_DENSITY    ?= $(TMO_UNIT_DENSITY)
 
-# TIMING
-# Hold is repaired with a margin at the fast corner, where the flops'
-# clock-to-output is shortest.
+# REPAIR MARGINS (ps)
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0
