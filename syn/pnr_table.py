@@ -58,29 +58,37 @@ def read_layout_time(path):
 
 
 def unit_row(unit_dir):
-    layout = read_layout(unit_dir / "report" / "layout.rpt")
-    equivalence = read_equivalence(unit_dir / "lec" / "lec.txt")
-    seconds = read_layout_time(unit_dir / "times.txt")
-    row = [
-        unit_dir.name,
-        layout["cells"],
-        layout["area_um2"],
-        layout["utilization_pct"],
-    ]
+    errors = []
+    try:
+        layout = read_layout(unit_dir / "report" / "layout.rpt")
+    except ReportError as error:
+        errors.append(str(error))
+        layout = {key: "-" for key in KEYS}
+    try:
+        equivalence = read_equivalence(unit_dir / "lec" / "lec.txt")
+    except ReportError as error:
+        errors.append(str(error))
+        equivalence = "-"
+    try:
+        seconds = read_layout_time(unit_dir / "times.txt")
+    except ReportError as error:
+        errors.append(str(error))
+        seconds = "-"
+    row = [unit_dir.name, layout["cells"], layout["area_um2"], layout["utilization_pct"]]
     row += [layout[f"{kind}_slack_ps_{corner}"] for corner in CORNERS for kind in ("setup", "hold")]
     row += [layout["unrouted_nets"], layout["drc_violations"], equivalence, seconds]
-    misses = []
-    for corner in CORNERS:
-        for kind in ("setup", "hold"):
-            if float(layout[f"{kind}_slack_ps_{corner}"]) < 0:
-                misses.append(f"{kind} at {corner}")
-    if int(layout["unrouted_nets"]) != 0:
-        misses.append("unrouted nets")
-    if int(layout["drc_violations"]) != 0:
-        misses.append("router DRC")
-    if equivalence != "proved":
-        misses.append("equivalence")
-    return row, misses
+    if layout["cells"] != "-":
+        for corner in CORNERS:
+            for kind in ("setup", "hold"):
+                if float(layout[f"{kind}_slack_ps_{corner}"]) < 0:
+                    errors.append(f"{kind} at {corner}")
+        if int(layout["unrouted_nets"]) != 0:
+            errors.append("unrouted nets")
+        if int(layout["drc_violations"]) != 0:
+            errors.append("router DRC")
+    if equivalence not in ("proved", "-"):
+        errors.append("equivalence")
+    return row, errors
 
 
 def main():
@@ -92,15 +100,10 @@ def main():
     rows = [COLUMNS]
     failed = []
     for unit in args.units:
-        try:
-            row, misses = unit_row(args.pnr_dir / unit)
-        except ReportError as error:
-            rows.append([unit] + ["-"] * (len(COLUMNS) - 1))
-            failed.append(f"{unit}: {error}")
-            continue
+        row, errors = unit_row(args.pnr_dir / unit)
         rows.append(row)
-        if misses:
-            failed.append(f"{unit}: {', '.join(misses)}")
+        if errors:
+            failed.append(f"{unit}: {', '.join(errors)}")
 
     widths = [max(len(row[column]) for row in rows) for column in range(len(COLUMNS))]
     for row in rows:
