@@ -94,15 +94,15 @@ tmo_pnr = $(MAKE) --no-print-directory -f $(PNR_FLOW_HOME)/Makefile \
 # $(call tmo_lec,DIR,TOP,REF_DIR,NETLIST,LIBS,STAGES)
 # REF_DIR holds the output of tmo_ref. The proof runs in DIR, a real folder,
 # with the inputs copied one folder below it. Synthesis renames and merges
-# registers and drops those that hold their reset value for good, so the
-# proof matches registers itself and starts both designs from a reset of
-# LEC_RESET_CYCLES clocks (mode reset). Fill, tap and decap cells are left
-# out of the netlist before it comes here.
+# registers, and ties off unreset pipeline bits that only ever load a
+# constant (bit 1 of a square), which differ from the RTL's power-up value
+# until their first load. The proof therefore matches registers itself and
+# shows that every power-up of the netlist behaves as some power-up of the
+# RTL, on every input sequence, reset included (mode replace). Fill, tap and
+# decap cells are left out of the netlist before it comes here.
 # DIR/lec.txt gets one line: "proved", or "not proved" with the exit code
 # (1 not equivalent, 2 no answer, 3 to 5 refused or not run).
-PNR_LEC_WALL     ?= 1800
-LEC_RESET        ?= rst_n
-LEC_RESET_CYCLES ?= 2
+PNR_LEC_WALL ?= 1800
 tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in && mkdir -p $$dir/in && \
   cp $(3)/ref.v $(3)/ref.v.boxes $(4) $$dir/in/ && \
   cp -r $(6) $$dir/in/stages && \
@@ -112,9 +112,7 @@ tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in && mkdir -p $$dir/i
     echo "verilog_design1_top: '$(2)'"; \
     echo "verilog_design2_top: '$(2)'"; \
     echo "liberty_files: [$$(echo $(5) | sed 's/ /, /g')]"; \
-    echo "mode: reset"; \
-    echo "reset: {$(LEC_RESET): 0}"; \
-    echo "reset_cycles: $(LEC_RESET_CYCLES)"; \
+    echo "mode: replace"; \
     echo "golden_x: free"; \
     echo "coarse_cells: true"; \
     echo "clock: ['clk']"; \
