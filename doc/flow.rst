@@ -176,13 +176,21 @@ Checks
 A unit passes when every signal net with two or more pins carries a routed
 wire, the router's last report lists no violation, the worst setup and hold
 slacks at both corners are zero or more, and the routed netlist is proved
-equal to the RTL. Synthesis renames and merges registers, and drops those
-that keep their reset value for good, so the proof pairs registers itself
-rather than by name. It starts both designs from a reset (``rst_n`` low for
-two clocks) and compares the outputs on every later clock (mode ``reset``),
-with the RAM macros compared at their pins. Fill, tap and decap cells are
-left out of the routed netlist first, because they hold no logic. Any other answer than a proof, including a time-out after
-``PNR_LEC_WALL`` seconds (1,800 by default), fails the unit.
+equal to the RTL.
+
+The proof matches registers itself rather than by name, because synthesis
+renames and merges them. It shows that every power-up state of the routed
+netlist behaves as some power-up state of the RTL on every input sequence,
+reset included (mode ``replace``), so the netlist can stand in for the RTL
+wherever the RTL is used. We chose it over a proof from reset because
+synthesis ties off unreset pipeline bits that only ever load a constant (bit
+1 of a square in ``tmo_aln_sq``, the top bits of the capture words in
+``tmo_cap``). Those differ from the RTL's power-up value until their first
+load, which a proof from reset counts as a difference. The RAM macros are
+compared at their pins. Fill, tap and decap cells are left out of the routed
+netlist first, because they hold no logic. Any other answer than a proof,
+including a time-out after ``PNR_LEC_WALL`` seconds (1,800 by default),
+fails the unit.
 
 ``syn/pnr_table.py`` prints one row per unit: cells (without fill, tap and
 decap cells), cell area, utilization of the core, the four slacks, unrouted
