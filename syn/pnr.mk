@@ -18,12 +18,12 @@ PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_U
 # PNR_PARAMS_<unit> its parameters and PNR_MACROS_<unit> its RAM macros.
 # The parameters are those of the full build's instances. The slice is the
 # largest, with eight terms.
-PNR_PARAMS_tmo_csr      := CROSS_EN=1 ADP_EN=1
-PNR_PARAMS_tmo_cnv_bank := TERMS=47 LANES=2 CSLOT_W=56
+PNR_PARAMS_tmo_csr       := CROSS_EN=1 ADP_EN=1
+PNR_PARAMS_tmo_cnv_bank  := TERMS=47 LANES=2 CSLOT_W=56
 PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 SUM_W=31
-PNR_PARAMS_tmo_bfg_lane := CROSS_EN=1
-PNR_PARAMS_tmo_lms_wb   := CROSS_EN=1
-PNR_MACROS_tmo_cap      := fakeram7_2048x39
+PNR_PARAMS_tmo_bfg_lane  := CROSS_EN=1
+PNR_PARAMS_tmo_lms_wb    := CROSS_EN=1
+PNR_MACROS_tmo_cap       := fakeram7_2048x39
 
 PNR_UTILIZATION ?= 40
 PNR_DENSITY     ?= 0.60
