@@ -92,18 +92,20 @@ tmo_pnr = $(MAKE) --no-print-directory -f $(PNR_FLOW_HOME)/Makefile \
 
 # EQUIVALENCE OF A ROUTED NETLIST
 # $(call tmo_lec,DIR,TOP,REF_DIR,NETLIST,LIBS,STAGES)
-# REF_DIR holds the output of tmo_ref. The proof runs in DIR, a real folder,
-# with the inputs copied one folder below it. Synthesis renames and merges
-# registers, and ties off unreset pipeline bits that only ever load a
-# constant (bit 1 of a square), which differ from the RTL's power-up value
-# until their first load. The proof therefore matches registers itself and
-# shows that every power-up of the netlist behaves as some power-up of the
-# RTL, on every input sequence, reset included (mode replace). Fill, tap and
-# decap cells are left out of the netlist before it comes here.
+# REF_DIR holds the output of tmo_ref. The proof runs in DIR, the absolute
+# path of a real folder, with the inputs copied one folder below it.
+# Synthesis renames and merges registers, and ties off unreset pipeline bits
+# that only ever load a constant (bit 1 of a square), which differ from the
+# RTL's power-up value until their first load. The proof therefore matches
+# registers itself and shows that every power-up of the netlist behaves as
+# some power-up of the RTL, on every input sequence, reset included (mode
+# replace). Fill, tap and decap cells are left out of the netlist before it
+# comes here.
 # DIR/lec.txt gets one line: "proved", or "not proved" with the exit code
 # (1 not equivalent, 2 no answer, 3 to 5 refused or not run).
 PNR_LEC_WALL ?= 1800
-tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in && mkdir -p $$dir/in && \
+tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in $$dir/job.yaml $$dir/lec.txt && \
+  mkdir -p $$dir/in && \
   cp $(3)/ref.v $(3)/ref.v.boxes $(4) $$dir/in/ && \
   cp -r $(6) $$dir/in/stages && \
   { echo "input_paths:"; \
@@ -121,7 +123,7 @@ tmo_lec = status=5; dir=$$(realpath $(1)) && rm -rf $$dir/in && mkdir -p $$dir/i
     echo "log_file: 'lec.log'"; \
     echo "threads: $(PNR_THREADS)"; \
     echo "budget_wall_s: $(PNR_LEC_WALL)"; } > $$dir/job.yaml && \
-  { cd $$dir && $(LEC_EXE) --config job.yaml > lec.out 2>&1; status=$$?; } ; \
-  if [ $$status -eq 0 ]; then echo proved > lec.txt; \
-  else echo "not proved ($$status)" > lec.txt; tail -n 20 lec.out; fi; \
-  echo "lec: $(2) $$(cat lec.txt)"; test $$status -eq 0
+  cd $$dir && { $(LEC_EXE) --config job.yaml > lec.out 2>&1; status=$$?; } ; \
+  if [ $$status -eq 0 ]; then echo proved > $(1)/lec.txt; \
+  else echo "not proved ($$status)" > $(1)/lec.txt; tail -n 20 $(1)/lec.out; fi; \
+  echo "lec: $(2) $$(cat $(1)/lec.txt)"; test $$status -eq 0
