@@ -158,9 +158,10 @@ of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 
 Note that the port delays count from the ideal clock edge, while the unit's
 registers see the clock after its own tree. A unit with a long clock tree
-(``tmo_cap``, whose RAM macros give 135 to 323 ps of latency) therefore has
-input hold paths that are shorter than they would be at the top, where the
-neighbouring registers sit on the same tree.
+therefore has input hold paths that are shorter than they would be at the
+top, where the neighbouring registers sit on the same tree. In ``tmo_cap``
+the tree gives 135 to 323 ps of latency (``make pnr``), and its input hold
+paths miss by up to 238 ps.
 
 The reset differs between the top and a unit. At the top, ``rst_n`` only
 reaches the reset synchronizer and is a false path. A unit laid out alone
