@@ -18,6 +18,7 @@ MUTANT_UNITS := tmo_in tmo_bfg tmo_cnv tmo_csr tmo_aln tmo_lms tmo_lms_core
 
 include tools/tools.mk
 include syn/asap7.mk
+include syn/pnr.mk
 include dv/tb/tb.mk
 include dv/harness/harness.mk
 include $(wildcard dv/unit/*/unit.mk)
@@ -47,6 +48,7 @@ help:
 	@echo "make elab          synthesis lint of every build: no latch, loop, undriven or multiply driven net"
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
 	@echo "make synth-unit    synthesis of SYNTH_UNIT ($(SYNTH_UNIT)) on its own, into build/synth/unit_<name>"
+	@echo "make pnr           synthesis, layout, timing and equivalence of each unit in PNR_UNITS, into build/pnr"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
 	@echo "make formal        the SymbiYosys proofs of dv/formal/proofs.tsv"
