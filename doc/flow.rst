@@ -230,7 +230,8 @@ SymbiYosys file in ``dv/formal``, and its harness ``tmo_fv_<name>.sv``
 instantiates the unit under proof by its ports, drives every input freely
 and states the rules of the units around it as assumptions. A proof that
 needs a smaller size sets a parameter that the RTL already has. No proof
-changes the RTL or reads a copy of it.
+changes the RTL or reads a copy of it, and only the latency proof leaves a
+unit out (see below).
 
 The run prints one line per proof with its name, engine, depth (``bounded N``
 for a bounded model check of N clocks from reset, or ``unbounded``), the
@@ -250,8 +251,12 @@ in ``dv/checkers``, where the simulator and Verilator check it in the tests
 harnesses keep the logic of ``tmo_swq`` and are read by Yosys' own Verilog
 frontend. The others are read by ``read_slang``, which gives a function that
 is called from several processes (``below`` in ``tmo_swq``) one set of
-conflicting drivers. The latency proof reads ``tmo_swq`` too, but none of its
-logic reaches the valid and it is removed before the check.
+conflicting drivers. The latency proof therefore reads ``tmo_swq`` as a black
+box, deletes the instance and leaves its outputs free in every clock. This is
+sound because the free outputs take every value the queue can give, so a
+proof that passes with them passes with the queue in place. The frontend also
+marks some datapath registers ``keep``, and the latency script clears the
+mark so that the datapath, which no property reads, leaves the model.
 
 Each harness was checked by planting one fault in a copy of the RTL and
 seeing its proof fail. Those faults are listed in the test plan and are not

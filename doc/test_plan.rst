@@ -490,12 +490,15 @@ swq_count         abc pdr       unbounded   37 s    Queue entries change only by
                                                     firing, a flush or the sync rule, a firing
                                                     removes exactly one, and every push gets its
                                                     verdict in the third clock of its request or
-                                                    of its last restart.
+                                                    of its last restart. A host push that a
+                                                    second moving sync meets ends in that clock
+                                                    with SYNC, and no other verdict is SYNC.
 swq_watch         smtbmc yices  10 clocks   71 s    A watched host or engine entry: every later
                                                     entry joins at least two samples behind it, a
-                                                    revert joins only an empty queue, it is never
-                                                    behind the count outside a sync check, and
-                                                    SWAP_LATE rises when the sync rule drops it.
+                                                    revert joins only an empty queue, it lies 0
+                                                    to 2^62 ahead of the count outside a sync
+                                                    check, and SWAP_LATE rises when the sync rule
+                                                    drops it, late or beyond 2^62.
 swq_fire          smtbmc yices  37 clocks   386 s   A watched host entry fires on the beat that
                                                     carries its index, on either lane, with its
                                                     bank on the right lanes, every entry that
@@ -538,7 +541,8 @@ What each proof assumes:
   any beats in them.
 * latency drives ``tmo_dpd`` with every input free after one clock of reset.
   Only ``m_axis_tx_tvalid`` is observed, so synthesis in the proof removes
-  the datapath.
+  the datapath. ``tmo_swq`` is cut out and its outputs are free in every
+  clock, which covers every value the queue can give.
 * axil drives ``tmo_csr`` as an AXI4-Lite master that holds valid and its
   payload until the handshake. The swap queue gives a push verdict within
   TMO_PUSH_CLK clocks, the banks answer a read in two clocks and the engine
@@ -602,8 +606,12 @@ Not proved:
   more than three clocks after the earliest possible one, are not proved. A
   push must lead the count by 64 samples, so no entry is due before clock
   34, and the 64-bit queue solves to 10 clocks with the watched entry and to
-  37 with the firing checks alone. A count-width and lead parameter on
-  ``tmo_in`` and ``tmo_swq`` would let the queue be proved at a small size.
+  37 with the firing checks alone.
+* The queue harness takes the count width (``IDX_W``), and at 16 bits every
+  load and push index is free. pdr on the swq_watch properties at that width
+  had reached frame 10 and not closed when it was stopped after nine and a
+  half minutes, so the table keeps the 64-bit proofs. swq_fire was not tried
+  at 16 bits.
 * swq_watch and swq_fire are bounded. pdr on either harness had not
   finished after seven minutes, and k-induction was not tried, because the
   watched entry's place in the queue is internal state that it would need

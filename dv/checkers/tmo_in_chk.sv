@@ -329,6 +329,7 @@ module tmo_in_fv_chk (
     input logic        csr_flush_host,
     input logic        in_push_done,
     input logic        in_push_ok,
+    input logic [ 2:0] in_push_rej,
     input logic        eng_push_req,
     input logic        eng_push_bank,
     input logic [63:0] eng_push_idx,
@@ -491,14 +492,19 @@ module tmo_in_fv_chk (
   end
 
   // VERDICT AGE
-  // A new request may follow its verdict with no clock between.
+  // A new request may follow its verdict with no clock between. A host check
+  // restarts at one moving sync and a second one ends it with SYNC.
   logic [1:0] host_age_q;
+  logic       host_again_q;
   logic [1:0] eng_age_q;
   logic       eng_clean_q;
   logic       pushers_ok;
   logic       host_done_q;
   logic       eng_done_q;
-  wire  [1:0] host_age = (!host_req_q || host_done_q || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
+  wire        host_live = host_req_q & ~host_done_q;
+  wire        host_abort = host_live & host_again_q & in_sync_s1;
+  wire        host_again = host_live & (host_again_q | in_sync_s1);
+  wire  [1:0] host_age = (!host_live || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
   wire  [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
       eng_age_q + 2'd1;
   wire eng_clean = (eng_age == 2'd0 || eng_clean_q) &&
@@ -506,18 +512,20 @@ module tmo_in_fv_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_age_q  <= 2'd0;
-      eng_age_q   <= 2'd0;
-      eng_clean_q <= 1'b0;
-      host_done_q <= 1'b0;
-      eng_done_q  <= 1'b0;
-      pushers_ok  <= 1'b1;
+      host_age_q   <= 2'd0;
+      host_again_q <= 1'b0;
+      eng_age_q    <= 2'd0;
+      eng_clean_q  <= 1'b0;
+      host_done_q  <= 1'b0;
+      eng_done_q   <= 1'b0;
+      pushers_ok   <= 1'b1;
     end else begin
-      host_done_q <= in_push_done;
-      eng_done_q  <= in_eng_push_done;
-      host_age_q  <= host_age;
-      eng_age_q   <= eng_age;
-      eng_clean_q <= eng_clean;
+      host_done_q  <= in_push_done;
+      eng_done_q   <= in_eng_push_done;
+      host_age_q   <= host_age;
+      host_again_q <= host_again;
+      eng_age_q    <= eng_age;
+      eng_clean_q  <= eng_clean;
       if (csr_push_req && (eng_push_req || eng_req_q || eng_req_qq)) begin
         pushers_ok <= 1'b0;
       end
@@ -555,8 +563,8 @@ module tmo_in_fv_chk (
   else $error("a revert entry joined behind the watched entry %0d", w_idx);
 
   a_fv_not_behind :
-  assert property (w_valid && !in_sync_busy |-> w_lead >= 0)
-  else $error("watched entry %0d is behind the count %0d", w_idx_now, in_count);
+  assert property (w_valid && !in_sync_busy |-> w_lead >= 0 && w_lead <= FAR)
+  else $error("watched entry %0d is behind the count %0d or too far ahead", w_idx_now, in_count);
 
   a_fv_late :
   assert property (w_ruled |-> in_ev_late)
@@ -571,8 +579,13 @@ module tmo_in_fv_chk (
   else $error("queue went from %0d to %0d with no flush or sync rule", entries_q, in_swq_count);
 
   a_fv_host_verdict :
-  assert property (ages_checked |-> (in_push_done == (csr_push_req && host_age == VERDICT_AGE)))
+  assert property (ages_checked |-> (in_push_done == (csr_push_req && (host_age == VERDICT_AGE ||
+      host_abort))))
   else $error("host verdict %0b at age %0d", in_push_done, host_age);
+
+  a_fv_host_sync :
+  assert property (ages_checked && in_push_done |-> (in_push_rej == TMO_REJ_SYNC) == host_abort)
+  else $error("host verdict %0d with a second sync %0b", in_push_rej, host_abort);
 
   a_fv_engine_verdict :
   assert property (ages_checked |-> (!in_eng_push_done || eng_age == VERDICT_AGE) &&
@@ -600,6 +613,7 @@ bind tmo_in tmo_in_fv_chk u_in_fv_chk (
     .csr_flush_host  (csr_flush_host),
     .in_push_done    (in_push_done),
     .in_push_ok      (in_push_ok),
+    .in_push_rej     (in_push_rej),
     .eng_push_req    (eng_push_req),
     .eng_push_bank   (eng_push_bank),
     .eng_push_idx    (eng_push_idx),

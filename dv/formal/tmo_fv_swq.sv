@@ -1,34 +1,38 @@
 // Proof harness: swap queue entries fire once, in order, exactly at their sample index.
-module tmo_fv_swq (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        s_axis_tx_tvalid,
-    input wire        sync,
-    input wire [ 9:0] sync_load_low,
-    input wire        csr_push_req,
-    input wire        csr_push_bank,
-    input wire [ 9:0] push_idx_low,
-    input wire        csr_flush_host,
-    input wire        eng_push_req,
-    input wire        eng_push_bank,
-    input wire [ 9:0] eng_idx_low,
-    input wire        eng_push_revert,
-    input wire        eng_flush,
-    input wire        watch_pick
+module tmo_fv_swq #(
+    parameter integer IDX_W  = 64,
+    parameter integer PICK_W = (IDX_W > 16) ? 10 : IDX_W
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              s_axis_tx_tvalid,
+    input wire              sync,
+    input wire [PICK_W-1:0] sync_load_pick,
+    input wire              csr_push_req,
+    input wire              csr_push_bank,
+    input wire [PICK_W-1:0] push_idx_pick,
+    input wire              csr_flush_host,
+    input wire              eng_push_req,
+    input wire              eng_push_bank,
+    input wire [PICK_W-1:0] eng_idx_pick,
+    input wire              eng_push_revert,
+    input wire              eng_flush,
+    input wire              watch_pick
 );
 
   `include "tmo_defs.vh"
 
-  localparam integer IDX_W = TMO_IDX_W;
   localparam [2:0] DEPTH = TMO_SWQ_DEPTH;
   localparam [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
   localparam signed [IDX_W-1:0] LEAD = TMO_MIN_LEAD;
   localparam signed [IDX_W-1:0] BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
   localparam signed [IDX_W-1:0] GAP = TMO_MIN_GAP;
+  localparam signed [IDX_W-1:0] FAR = {2'b01, {(IDX_W - 2) {1'b0}}};  // 2^(IDX_W - 2)
 
   wire             s_axis_tx_tready;
   wire             in_push_done;
   wire             in_push_ok;
+  wire [      2:0] in_push_rej;
   wire             in_eng_push_done;
   wire             in_eng_push_ok;
   wire             in_valid_s1;
@@ -43,7 +47,9 @@ module tmo_fv_swq (
   wire [      1:0] in_ev_fire_src;
   wire             in_ev_late;
 
-  tmo_in u_in (
+  tmo_in #(
+      .IDX_W(IDX_W)
+  ) u_in (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_axis_tx_tvalid (s_axis_tx_tvalid),
@@ -63,7 +69,7 @@ module tmo_fv_swq (
       .csr_flush_host   (csr_flush_host),
       .in_push_done     (in_push_done),
       .in_push_ok       (in_push_ok),
-      .in_push_rej      (),
+      .in_push_rej      (in_push_rej),
       .eng_push_req     (eng_push_req),
       .eng_push_bank    (eng_push_bank),
       .eng_push_idx     (eng_push_idx),
@@ -143,10 +149,11 @@ module tmo_fv_swq (
   end
 
   // INDEX REGIONS
-  // Loads and pushes lie in the last 256 samples below one of four points:
-  // 2^8, 2^32 (the carry between the halves), 2^63 and 2^64 (the wrap). The
-  // low byte is free and the region is picked by the top two bits of each
-  // input. With 64 free bits the solver stalls after eight clocks.
+  // Above 16 bits, loads and pushes lie in the last 256 samples below one
+  // of four points: 2^8, 2^(IDX_W/2) (the carry between the halves),
+  // 2^(IDX_W-1) and 2^IDX_W (the wrap). The low byte is free and the region
+  // is picked by the top two bits of each input. With 64 free bits the
+  // solver stalls after eight clocks. At 16 bits every index is free.
   localparam integer LOW_W = 8;
 
   function [IDX_W-1:0] region;
@@ -161,9 +168,21 @@ module tmo_fv_swq (
     end
   endfunction
 
-  wire [IDX_W-1:0] csr_sync_load = region(sync_load_low);
-  wire [IDX_W-1:0] csr_push_idx = region(push_idx_low);
-  wire [IDX_W-1:0] eng_push_idx = region(eng_idx_low);
+  wire [IDX_W-1:0] csr_sync_load;
+  wire [IDX_W-1:0] csr_push_idx;
+  wire [IDX_W-1:0] eng_push_idx;
+
+  generate
+    if (PICK_W < IDX_W) begin : g_region
+      assign csr_sync_load = region(sync_load_pick);
+      assign csr_push_idx  = region(push_idx_pick);
+      assign eng_push_idx  = region(eng_idx_pick);
+    end else begin : g_free
+      assign csr_sync_load = sync_load_pick;
+      assign csr_push_idx  = push_idx_pick;
+      assign eng_push_idx  = eng_idx_pick;
+    end
+  endgenerate
 
   // PUSHERS, AS tmo_csr AND tmo_lms DRIVE THEM
   // A request holds its fields until its verdict and falls in the clock
@@ -262,7 +281,7 @@ module tmo_fv_swq (
   wire w_flushed = w_valid_q & ((flush_host_q & w_src == TMO_SRC_HOST) |
       (eng_flush_q & w_src == TMO_SRC_ENGINE));
   wire w_ruled = w_valid_q & rule_q & ((w_src == TMO_SRC_ENGINE) | (w_from_load < LEAD) |
-      (revert_held_q & (w_from_load < BEHIND)));
+      (w_from_load > FAR) | (revert_held_q & (w_from_load < BEHIND)));
 
   wire w_stays = w_valid_q & ~w_due & ~w_flushed & ~w_ruled;
 
@@ -280,21 +299,27 @@ module tmo_fv_swq (
   end
 
   // VERDICT AGE
-  // Counted from the first clock of a request, and again from each moving
-  // sync, which restarts a host or revert check. An engine push that a sync
+  // Counted from the first clock of a request, and again from a moving sync,
+  // which restarts a host or revert check. A host check restarts once, and a
+  // second moving sync ends it at once with SYNC. An engine push that a sync
   // or a flush cancelled gets no verdict.
   reg [1:0] host_age_q = 2'd0;
+  reg       host_again_q = 1'b0;
   reg [1:0] eng_age_q = 2'd0;
   reg       eng_clean_q = 1'b0;
-  wire [1:0] host_age = (!host_req_q || host_done_q || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
+  wire host_live = host_req_q & ~host_done_q;
+  wire host_abort = host_live & host_again_q & in_sync_s1;
+  wire host_again = host_live & (host_again_q | in_sync_s1);
+  wire [1:0] host_age = (!host_live || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
   wire [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
       eng_age_q + 2'd1;
   wire eng_clean = (eng_age == 2'd0 || eng_clean_q) && (eng_push_revert || (!in_sync_s1 && !eng_flush));
 
   always @(posedge clk) begin
-    host_age_q  <= host_age;
-    eng_age_q   <= eng_age;
-    eng_clean_q <= eng_clean;
+    host_age_q   <= host_age;
+    host_again_q <= host_again;
+    eng_age_q    <= eng_age;
+    eng_clean_q  <= eng_clean;
   end
 
   // OCCUPANCY
@@ -336,9 +361,10 @@ module tmo_fv_swq (
         assert (!w_stays);
       end
 
-      // the watched entry is never behind the count outside a sync check
+      // the watched entry is never behind the count, nor farther than the
+      // far limit, outside a sync check
       if (w_valid && !in_sync_busy) begin
-        assert (w_lead >= 0);
+        assert (w_lead >= 0 && w_lead <= FAR);
       end
 
       // a dropped entry is reported
@@ -356,8 +382,10 @@ module tmo_fv_swq (
 `endif
 `ifdef TMO_FV_COUNT
       // verdicts
-      assert (!in_push_done || host_age == VERDICT_AGE);
+      assert (!in_push_done || host_age == VERDICT_AGE || host_abort);
       assert (!(csr_push_req && host_age == VERDICT_AGE) || in_push_done);
+      assert (!host_abort || (in_push_done && in_push_rej == TMO_REJ_SYNC));
+      assert (!in_push_done || host_abort || in_push_rej != TMO_REJ_SYNC);
       assert (!in_eng_push_done || eng_age == VERDICT_AGE);
       assert (!(eng_push_req && eng_age == VERDICT_AGE && eng_clean) || in_eng_push_done);
 `endif
