@@ -19,7 +19,7 @@ module tmo_bfg_mul #(
   localparam [63:0] BIAS = (((64'd1 << X_W) - 64'd1) / 64'd3) << Y_W;
   localparam [63:0] OFFSET = 64'd0 - BIAS;
 
-  wire [ROWS*OUT_W-1:0] rows;
+  wire [ROWS*OUT_W-1:0] pp_rows;
   wire [DIGITS-1:0] negate;
 
   // PARTIAL PRODUCTS
@@ -42,17 +42,17 @@ module tmo_bfg_mul #(
 
       // Row d holds partial product d and, below it, the negate bit of d - 1.
       if (digit == 0) begin : g_first
-        assign rows[0+:OUT_W] = product_row;
+        assign pp_rows[0+:OUT_W] = product_row;
       end else begin : g_next
         wire [OUT_W-1:0] negate_row = {{(OUT_W - 1) {1'b0}}, negate[digit-1]} << (2 * digit - 2);
 
-        assign rows[digit*OUT_W+:OUT_W] = product_row | negate_row;
+        assign pp_rows[digit*OUT_W+:OUT_W] = product_row | negate_row;
       end
     end
   endgenerate
 
-  assign rows[DIGITS*OUT_W+:OUT_W] = {{(OUT_W - 1) {1'b0}}, negate[DIGITS-1]} << (2 * DIGITS - 2);
-  assign rows[(DIGITS+1)*OUT_W+:OUT_W] = OFFSET[OUT_W-1:0];
+  assign pp_rows[DIGITS*OUT_W+:OUT_W] = {{(OUT_W - 1) {1'b0}}, negate[DIGITS-1]} << (2 * DIGITS - 2);
+  assign pp_rows[(DIGITS+1)*OUT_W+:OUT_W] = OFFSET[OUT_W-1:0];
 
   // REDUCTION AND FINAL ADD
   wire [2*OUT_W-1:0] reduced;
@@ -63,10 +63,16 @@ module tmo_bfg_mul #(
       .LEVELS  (ROWS),
       .OUT_ROWS(2)
   ) u_csa (
-      .csa_rows(rows),
+      .csa_rows(pp_rows),
       .csa_out (reduced)
   );
 
-  assign mul_prod = reduced[0+:OUT_W] + reduced[OUT_W+:OUT_W];
+  tmo_bfg_add #(
+      .WIDTH(OUT_W)
+  ) u_add (
+      .add_a  (reduced[0+:OUT_W]),
+      .add_b  (reduced[OUT_W+:OUT_W]),
+      .add_sum(mul_prod)
+  );
 
 endmodule

@@ -5,6 +5,7 @@ tmo_swq.v
 tmo_txon_dly.v
 tmo_in.v
 tmo_bfg_cordic.v
+tmo_bfg_add.v
 tmo_bfg_mul.v
 tmo_bfg_term.v
 tmo_bfg_hist.v

@@ -1,6 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/tmo_bfg_cordic.v
 ../../../rtl/tmo_cnv_csa.v
+../../../rtl/tmo_bfg_add.v
 ../../../rtl/tmo_bfg_mul.v
 ../../../rtl/tmo_bfg_term.v
 ../../../rtl/tmo_bfg_hist.v
