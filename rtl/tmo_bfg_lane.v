@@ -32,6 +32,11 @@ module tmo_bfg_lane #(
   localparam integer ROT_EXT = TMO_CORDIC_W - TMO_SAMPLE_W;
   localparam integer POW2_SHR = 2;  // W2 = (E1 * E1) >> 2
   localparam integer TREE_SHR = 1;  // W3 .. W6 = (R * R) >> 1
+  localparam integer GAIN_X_W = TMO_ENV_W + 2;
+  localparam integer ENV_X_W = TMO_ENV_W + 2;  // unsigned, as an even signed width
+  localparam integer ROOT_X_W = TMO_POW_W + 2;
+  localparam integer ROOT_Y_W = TMO_POW_W + 1;
+  localparam integer ENV_PROD_W = POW_PROD_W - E1_SHL;  // R * env
   localparam integer OTHER_L = TMO_CROSS_L - 1;  // cross offsets other than l = -2
 
   // SAMPLE DELAY
@@ -100,17 +105,32 @@ module tmo_bfg_lane #(
   // STAGE 12: CORDIC GAIN
   reg [TMO_ENV_W-1:0] env_s12;
 
-  assign gain_prod = mag_s11 * TMO_CORDIC_GAIN[TMO_ENV_W-1:0];
+  // A Booth product that recodes the constant, so the magnitude only feeds
+  // the rows of its nonzero digits.
+  tmo_bfg_mul #(
+      .X_W  (GAIN_X_W),
+      .Y_W  (MAG_W + 1),
+      .OUT_W(GAIN_PROD_W)
+  ) u_mul_gain (
+      .mul_x   ({{(GAIN_X_W - TMO_ENV_W) {1'b0}}, TMO_CORDIC_GAIN[TMO_ENV_W-1:0]}),
+      .mul_y   ({1'b0, mag_s11}),
+      .mul_prod(gain_prod)
+  );
 
   always @(posedge clk) begin
     env_s12 <= gain_prod[TMO_CORDIC_GSHR+:TMO_ENV_W];
   end
 
   // STAGE 13: W2
+  // The top of W2 is registered once for each operand of stage 14, and the
+  // copies carry keep because synthesis would otherwise join them again.
   wire [ TMO_POW_W-1:0] e1_s12 = {env_s12, {E1_SHL{1'b0}}};
 
   reg  [ TMO_ENV_W-1:0] env_s13;
   reg  [TMO_WIDE_W-1:0] pow2_s13;
+  reg  [ TMO_POW_W-1:0] root2_w3_s13;
+  reg  [ TMO_POW_W-1:0] root2_w4x_s13;
+  reg  [ TMO_POW_W-1:0] root2_w4y_s13;
 
   assign pow2_prod = e1_s12 * e1_s12;
 
@@ -119,17 +139,47 @@ module tmo_bfg_lane #(
     pow2_s13 <= pow2_prod[POW2_SHR+:TMO_WIDE_W];
   end
 
+  (* keep *)
+  always @(posedge clk) begin
+    root2_w3_s13  <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+    root2_w4x_s13 <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+    root2_w4y_s13 <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+  end
+
   // STAGE 14: W3 AND W4
-  wire [ TMO_POW_W-1:0] e1_s13 = {env_s13, {E1_SHL{1'b0}}};
-  wire [ TMO_POW_W-1:0] root2_s13 = pow2_s13[ROOT_SHR+:TMO_POW_W];
+  // Booth products that recode the envelope for W3 and one root copy for W4.
+  // The envelope stands for E1 without its two zero bits, which are put back
+  // below the product.
+  wire [ENV_PROD_W-1:0] pow3_env_prod;
 
   reg  [ TMO_ENV_W-1:0] env_s14;
   reg  [TMO_WIDE_W-1:0] pow2_s14;
   reg  [TMO_WIDE_W-1:0] pow3_s14;
   reg  [TMO_WIDE_W-1:0] pow4_s14;
+  reg  [ TMO_ENV_W-1:0] env_w5_s14;
+  reg  [ TMO_POW_W-1:0] root2_w6_s14;
 
-  assign pow3_prod = root2_s13 * e1_s13;
-  assign pow4_prod = root2_s13 * root2_s13;
+  tmo_bfg_mul #(
+      .X_W  (ENV_X_W),
+      .Y_W  (ROOT_Y_W),
+      .OUT_W(ENV_PROD_W)
+  ) u_mul_w3 (
+      .mul_x   ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_s13}),
+      .mul_y   ({1'b0, root2_w3_s13}),
+      .mul_prod(pow3_env_prod)
+  );
+
+  tmo_bfg_mul #(
+      .X_W  (ROOT_X_W),
+      .Y_W  (ROOT_Y_W),
+      .OUT_W(POW_PROD_W)
+  ) u_mul_w4 (
+      .mul_x   ({{(ROOT_X_W - TMO_POW_W) {1'b0}}, root2_w4x_s13}),
+      .mul_y   ({1'b0, root2_w4y_s13}),
+      .mul_prod(pow4_prod)
+  );
+
+  assign pow3_prod = {pow3_env_prod, {E1_SHL{1'b0}}};
 
   always @(posedge clk) begin
     env_s14  <= env_s13;
@@ -138,10 +188,24 @@ module tmo_bfg_lane #(
     pow4_s14 <= pow4_prod[TREE_SHR+:TMO_WIDE_W];
   end
 
+  (* keep *)
+  always @(posedge clk) begin
+    env_w5_s14   <= env_s13;
+    root2_w6_s14 <= root2_w3_s13;
+  end
+
   // STAGE 15: W5 AND W6
-  wire [ TMO_POW_W-1:0] e1_s14 = {env_s14, {E1_SHL{1'b0}}};
-  wire [ TMO_POW_W-1:0] root2_s14 = pow2_s14[ROOT_SHR+:TMO_POW_W];
-  wire [ TMO_POW_W-1:0] root4_s14 = pow4_s14[ROOT_SHR+:TMO_POW_W];
+  // The top of W4 is registered once for each product of stage 15.
+  reg [TMO_POW_W-1:0] root4_w5_s14;
+  reg [TMO_POW_W-1:0] root4_w6_s14;
+
+  (* keep *)
+  always @(posedge clk) begin
+    root4_w5_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+    root4_w6_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+  end
+
+  wire [ENV_PROD_W-1:0] pow5_env_prod;
 
   reg  [ TMO_ENV_W-1:0] env_s15;
   reg  [TMO_WIDE_W-1:0] pow2_s15;
@@ -150,8 +214,27 @@ module tmo_bfg_lane #(
   reg  [TMO_WIDE_W-1:0] pow5_s15;
   reg  [TMO_WIDE_W-1:0] pow6_s15;
 
-  assign pow5_prod = root4_s14 * e1_s14;
-  assign pow6_prod = root4_s14 * root2_s14;
+  tmo_bfg_mul #(
+      .X_W  (ENV_X_W),
+      .Y_W  (ROOT_Y_W),
+      .OUT_W(ENV_PROD_W)
+  ) u_mul_w5 (
+      .mul_x   ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_w5_s14}),
+      .mul_y   ({1'b0, root4_w5_s14}),
+      .mul_prod(pow5_env_prod)
+  );
+
+  tmo_bfg_mul #(
+      .X_W  (ROOT_X_W),
+      .Y_W  (ROOT_Y_W),
+      .OUT_W(POW_PROD_W)
+  ) u_mul_w6 (
+      .mul_x   ({{(ROOT_X_W - TMO_POW_W) {1'b0}}, root2_w6_s14}),
+      .mul_y   ({1'b0, root4_w6_s14}),
+      .mul_prod(pow6_prod)
+  );
+
+  assign pow5_prod = {pow5_env_prod, {E1_SHL{1'b0}}};
 
   always @(posedge clk) begin
     env_s15  <= env_s14;
