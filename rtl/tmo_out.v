@@ -29,7 +29,7 @@ module tmo_out (
   // stage before the one that uses it, so bypass and zeroing see the same
   // beat as the convolution output.
   localparam integer DATA_STAGES = TMO_ST_SEL - 2;  // stages 2 to 27
-  localparam integer GAIN_STAGES = TMO_ST_GMUL - 2;  // stages 2 to 28
+  localparam integer GAIN_STAGES = TMO_ST_GMUL - 3;  // stages 2 to 27, then a copy per product
   localparam integer ZERO_STAGES = TMO_ST_GSAT - 2;  // stages 2 to 30
   localparam integer VALID_STAGES = TMO_ST_OUT - 2;  // stages 2 to 31
 
@@ -58,7 +58,7 @@ module tmo_out (
 
   wire [BEAT_W-1:0] data_s27 = data_pipe[(DATA_STAGES-1)*BEAT_W+:BEAT_W];
   wire [ LANES-1:0] byp_s27 = byp_pipe[(DATA_STAGES-1)*LANES+:LANES];
-  wire [   G_W-1:0] gain_s28 = gain_pipe[(GAIN_STAGES-1)*G_W+:G_W];
+  wire [   G_W-1:0] gain_s27 = gain_pipe[(GAIN_STAGES-1)*G_W+:G_W];
   wire [ LANES-1:0] txon_s30 = txon_pipe[(ZERO_STAGES-1)*LANES+:LANES];
   wire              txen_s30 = txen_pipe[ZERO_STAGES-1];
   wire              valid_s30 = valid_pipe[VALID_STAGES-2];
@@ -88,15 +88,35 @@ module tmo_out (
         end
 
         // STAGE 29 GAIN
-        // Only bits 32:13 of the product reach the output, so the low bits
-        // are left unread.
-        wire signed [  G_W:0] gain = {1'b0, gain_s28};
+        // Every product registers its own copy of the gain at stage 28, kept
+        // apart from the others because synthesis would join equal registers.
+        // The Booth product recodes the sample, so the gain bits fan out to
+        // the partial-product rows alone. Only bits 32:13 of the product reach
+        // the output, so the low bits are left unread.
+        reg [G_W-1:0] gain_s28;
+
+        (* keep *)
+        always @(posedge clk) begin
+          gain_s28 <= gain_s27;
+        end
+
         // verilator lint_off UNUSEDSIGNAL
-        reg signed  [P_W-1:0] prod_s29;
+        wire [P_W-1:0] prod;
+        reg  [P_W-1:0] prod_s29;
         // verilator lint_on UNUSEDSIGNAL
 
+        tmo_bfg_mul #(
+            .X_W  (W_W + 1),
+            .Y_W  (G_W + 1),
+            .OUT_W(P_W)
+        ) u_mul_gain (
+            .mul_x   ({wide_s28[W_W-1], wide_s28}),
+            .mul_y   ({1'b0, gain_s28}),
+            .mul_prod(prod)
+        );
+
         always @(posedge clk) begin
-          prod_s29 <= wide_s28 * gain;
+          prod_s29 <= prod;
         end
 
         // STAGE 30 ROUNDING ADD
