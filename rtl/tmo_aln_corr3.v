@@ -119,22 +119,70 @@ module tmo_aln_corr3 (
   genvar grp;
   generate
     for (grp = 0; grp < GROUPS; grp = grp + 1) begin : g_group
-      wire signed [W_W-1:0] w_re = op_w_re[grp*W_W+:W_W];
-      wire signed [W_W-1:0] w_im = op_w_im[grp*W_W+:W_W];
-      wire signed [S_W-1:0] x_re = op_x_re[grp*S_W+:S_W];
-      wire signed [S_W-1:0] x_im = op_x_im[grp*S_W+:S_W];
+      wire [W_W-1:0] w_re = op_w_re[grp*W_W+:W_W];
+      wire [W_W-1:0] w_im = op_w_im[grp*W_W+:W_W];
+      wire [S_W-1:0] x_re = op_x_re[grp*S_W+:S_W];
+      wire [S_W-1:0] x_im = op_x_im[grp*S_W+:S_W];
 
       // STAGE 9 PRODUCTS
-      reg [P_W-1:0] rr_c9;
-      reg [P_W-1:0] ii_c9;
-      reg [P_W-1:0] ir_c9;
-      reg [P_W-1:0] ri_c9;
+      // Booth products that recode the reference operand, so the reference
+      // and the stream select drive a few recoders each and not every
+      // partial-product row.
+      wire [P_W-1:0] rr;
+      wire [P_W-1:0] ii;
+      wire [P_W-1:0] ir;
+      wire [P_W-1:0] ri;
+
+      reg  [P_W-1:0] rr_c9;
+      reg  [P_W-1:0] ii_c9;
+      reg  [P_W-1:0] ir_c9;
+      reg  [P_W-1:0] ri_c9;
+
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (W_W),
+          .OUT_W(P_W)
+      ) u_mul_rr (
+          .mul_x   (x_re),
+          .mul_y   (w_re),
+          .mul_prod(rr)
+      );
+
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (W_W),
+          .OUT_W(P_W)
+      ) u_mul_ii (
+          .mul_x   (x_im),
+          .mul_y   (w_im),
+          .mul_prod(ii)
+      );
+
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (W_W),
+          .OUT_W(P_W)
+      ) u_mul_ir (
+          .mul_x   (x_re),
+          .mul_y   (w_im),
+          .mul_prod(ir)
+      );
+
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (W_W),
+          .OUT_W(P_W)
+      ) u_mul_ri (
+          .mul_x   (x_im),
+          .mul_y   (w_re),
+          .mul_prod(ri)
+      );
 
       always @(posedge clk) begin
-        rr_c9 <= w_re * x_re;
-        ii_c9 <= w_im * x_im;
-        ir_c9 <= w_im * x_re;
-        ri_c9 <= w_re * x_im;
+        rr_c9 <= rr;
+        ii_c9 <= ii;
+        ir_c9 <= ir;
+        ri_c9 <= ri;
       end
 
       // STAGE 10 SUMS

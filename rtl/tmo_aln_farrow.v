@@ -200,7 +200,10 @@ module tmo_aln_farrow (
       localparam integer UNIT_N = (tap == CENTRE) ? FAR_ONE : 0;
       localparam [C_W-1:0] UNIT = UNIT_N[C_W-1:0];
 
-      reg signed [C_W-1:0] h;
+      reg [C_W-1:0] h_re;
+      reg [C_W-1:0] h_im;
+      wire [P_W-1:0] prod_re;
+      wire [P_W-1:0] prod_im;
       reg signed [P_W-1:0] prod_re_c4;
       reg signed [P_W-1:0] prod_im_c4;
       reg signed [HR_W-1:0] horner_rnd;
@@ -210,9 +213,31 @@ module tmo_aln_farrow (
                                                : sample[S_W-1:0];
       wire signed [S_W-1:0] sample_im = sample[CPLX_W-1:S_W];
 
+      // Booth products that recode the sample, so the tap bits fan out to the
+      // partial-product rows alone.
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (C_W),
+          .OUT_W(P_W)
+      ) u_mul_re (
+          .mul_x   (mul_b),
+          .mul_y   (h_re),
+          .mul_prod(prod_re)
+      );
+
+      tmo_bfg_mul #(
+          .X_W  (S_W),
+          .Y_W  (C_W),
+          .OUT_W(P_W)
+      ) u_mul_im (
+          .mul_x   (sample_im),
+          .mul_y   (h_im),
+          .mul_prod(prod_im)
+      );
+
       always @(posedge clk) begin
-        prod_re_c4 <= h * mul_b;
-        prod_im_c4 <= h * sample_im;
+        prod_re_c4 <= prod_re;
+        prod_im_c4 <= prod_im;
       end
 
       // Horner round: (h * m + 2^11) >>> 12, the product holds 31 bits
@@ -233,14 +258,23 @@ module tmo_aln_farrow (
       wire [HR_W-1:0] horner_next = horner_rnd + {{(HR_W - C_W) {coef_now[C_W-1]}}, coef_now};
       wire unused_horner = ^{horner_sum[MU_W-1:0], horner_next[HR_W-1]};
 
+      // The tap is held once for each product. The copies are equal, and keep
+      // stops synthesis from joining them into one register of twice the load.
+      (* keep *)
       always @(posedge clk) begin
         if (far_unit) begin
-          h <= UNIT;
+          h_re <= UNIT;
+          h_im <= UNIT;
         end else if (far_horner) begin
-          h <= C4;
+          h_re <= C4;
+          h_im <= C4;
         end else if (horner_run && horner_phase == 2'd2) begin
-          h <= horner_next[C_W-1:0];
+          h_re <= horner_next[C_W-1:0];
+          h_im <= horner_next[C_W-1:0];
         end
+      end
+
+      always @(posedge clk) begin
         if (horner_run && horner_phase == 2'd1) begin
           horner_rnd <= horner_sum[HM_W-1:MU_W];
         end
