@@ -15,9 +15,10 @@ module tmo_lms_mul #(
   genvar unit;
   generate
     for (unit = 0; unit < MULS; unit = unit + 1) begin : g_unit
-      reg signed [X_W-1:0] x_q;
-      reg signed [Y_W-1:0] y_q;
-      reg signed [P_W-1:0] prod_q;
+      reg  [X_W-1:0] x_q;
+      reg  [Y_W-1:0] y_q;
+      wire [P_W-1:0] prod;
+      reg  [P_W-1:0] prod_q;
 
       // OPERANDS
       always @(posedge clk) begin
@@ -26,8 +27,19 @@ module tmo_lms_mul #(
       end
 
       // MULTIPLY
+      // A Booth product that recodes the narrower operand, for half the rows.
+      tmo_bfg_mul #(
+          .X_W  (X_W),
+          .Y_W  (Y_W),
+          .OUT_W(P_W)
+      ) u_mul (
+          .mul_x   (x_q),
+          .mul_y   (y_q),
+          .mul_prod(prod)
+      );
+
       always @(posedge clk) begin
-        prod_q <= x_q * y_q;
+        prod_q <= prod;
       end
 
       assign mul_prod[unit*P_W+:P_W] = prod_q;
