@@ -114,7 +114,8 @@ negative unrepaired slack at the slow corner and 2,034 ps, and tmo_cnv and
 tmo_bfg synthesized alone must meet 2,034 ps. No timing exception and no
 longer period is used to get there.
 
-The paths were mended in the RTL:
+The paths were mended in the RTL, in two steps. The first rebuilt the
+convolution and the basis products:
 
 * tmo_bfg: every basis term registers its own sample and power at stage 16,
   and each of its two products its own copy of the power. The copies are
@@ -130,59 +131,69 @@ The paths were mended in the RTL:
 * tmo_cnv: the coefficient write address is decoded in two halves of three
   bits, so that no port bit drives the 94 write enables directly.
 
-The figures before the change come from the tree as it stood before these
-changes, with the same make targets (``synth-unit`` added to that tree).
+The second step took the same measures to the other units:
+
+* tmo_bfg power tree: the top of W2 is registered at stage 13 once for each
+  operand of the two stage-14 products, and the top of W4 at stage 14 once
+  for each stage-15 product, all with ``keep``. W3 to W6 are Booth products
+  that recode the envelope or one root copy. The stage-12 CORDIC gain is a
+  Booth product that recodes the constant.
+* tmo_bfg_mul ends in a Kogge-Stone adder (``tmo_bfg_add``) in place of a
+  plain add, which synthesis had built as a partly rippled chain. Every
+  product built on ``tmo_bfg_mul`` shares it.
+* tmo_out: each of the four stage-29 gain products registers its own copy
+  of the gain at stage 28 and recodes the sample.
+* tmo_aln: each Farrow tap holds its coefficient twice, once for each
+  product, and both stage-4 products recode the sample (or m during
+  Horner). The twelve stage-9 correlator products recode the reference
+  operand, which is the one behind the stream select.
+* tmo_lms_mul: each unit of the multiplier array recodes its 18-bit operand.
+
+No stage was added. The unit testbenches of tmo_aln and tmo_lms_core pass,
+and so do the top-level tests latency, random, sat_bfg, sat_cnt and bypass
+in the simulator, run against the bit-true model with the arithmetic of the
+carry-save convolution.
 
 ============================ ========== ========== ========= ========= ==========
 Run                          Unrepaired Estimate   Cells     Registers Area (um2)
 ============================ ========== ========== ========= ========= ==========
-full build, before           -322.1 ps  +12 ps     636,317   103,153   110,076
-full build, after            -212.7 ps  +47 ps     736,044   121,206   126,011
-tmo_cnv alone, before        -352.9 ps  -207 ps    270,158   31,472    39,934
-tmo_cnv alone, after         +95.1 ps   +156 ps    327,633   46,440    50,227
-tmo_bfg alone, before        -175.3 ps  +24 ps     59,534    8,239     8,948
-tmo_bfg alone, after         -219.8 ps  -3 ps      81,174    10,379    11,390
+full build, at the start     -322.1 ps  +12 ps     636,317   103,153   110,076
+full build, first step       -212.7 ps  +47 ps     736,044   121,206   126,011
+full build, second step      -221.8 ps  +41 ps     785,350   121,799   131,457
+tmo_cnv alone, at the start  -352.9 ps  -207 ps    270,158   31,472    39,934
+tmo_cnv alone, first step    +95.1 ps   +156 ps    327,633   46,440    50,227
+tmo_bfg alone, at the start  -175.3 ps  +24 ps     59,534    8,239     8,948
+tmo_bfg alone, first step    -219.8 ps  -3 ps      81,174    10,379    11,390
+tmo_bfg alone, second step   -134.8 ps  +1 ps      90,072    10,631    12,425
 ============================ ========== ========== ========= ========= ==========
 
 The full-build rows come from ``make synth`` and the unit rows from ``make
-synth-unit``. tmo_cnv alone now meets 2,034 ps on both figures, and one
-term slice (``make synth-unit SYNTH_UNIT=tmo_cnv_slice``, eight terms) is
-23,875 cells with +149.2 ps unrepaired. The full build and tmo_bfg alone
-still miss. The carry-save rows cost area: with the units kept apart
-(``make synth``), tmo_cnv went from 38,529 to 50,204 um2 and from 31,449 to
-46,386 registers, and tmo_bfg from 9,032 to 11,427 um2.
+synth-unit`` (``SYNTH_UNIT=tmo_cnv`` and ``SYNTH_UNIT=tmo_bfg``), each on the
+tree after the step named. tmo_cnv alone was not synthesized again after the
+second step, which does not touch it.
+
+Neither target is met yet. tmo_bfg alone gained 85 ps, and its twenty worst
+paths are now all stage-17 basis products, from the sample copy
+``data_s16`` to the top bits of ``basis_re_s17`` (-134.8 ps). The power
+tree and the gain multiply are no longer among them. In the full build the
+power tree, the tmo_out gain products and the Farrow coefficient paths left
+the twenty worst, but the correlator got worse. Its group-1 products, whose
+reference operand is chosen by ``stream_mode``, now hold the worst path
+(-221.8 ps). That one register drives the operand muxes of groups
+0 and 1. With the units kept apart (the second build of ``make synth``) the
+correlator is worse still, -333.5 ps on the group-0 products. The
+correlator with its plain products gave -229.1 ps in the full build after
+the second step, from ``w_re_prev`` to ``rr_c9`` of group 2, so the Booth
+products were kept. Without the Kogge-Stone adder the full build gave
+-209.4 ps, with the tmo_lms multiplier array on all of its twenty worst
+paths, and tmo_bfg alone gave -143.8 ps. Synthesis sizes its adders for the estimate
+after layout, so a path that the estimate calls met can still show a
+negative unrepaired slack.
 
 The ten worst paths of the full build, from ``build/synth/timing.rpt``, are
-listed below.
+listed below, after the first step and after the second.
 
-Before:
-
-====== ======= ==================================================================
-Slack  Unit    Path (start to end)
-====== ======= ==================================================================
--322.1 tmo_bfg lane 0, cross term k=3 l=-1: ``cross_data_s16[31]`` to
-               ``basis_im_s17[15]``
--312.1 tmo_bfg the same term, to ``basis_im_s17[16]``
--302.3 tmo_bfg lane 0, cross term k=1 l=+1: ``cross_data_s16[17]`` to
-               ``basis_im_s17[16]``
--296.0 tmo_bfg lane 0, cross term k=2 l=-1: ``cross_data_s16[17]`` to
-               ``basis_im_s17[16]``
--275.4 tmo_bfg lane 0, cross term k=1 l=+2: ``cross_data_s16[17]`` to
-               ``basis_im_s17[15]``
--270.0 tmo_bfg lane 0, cross term k=2 l=-2: ``cross_data_s16[17]`` to
-               ``basis_im_s17[16]``
--269.9 tmo_bfg lane 0, cross term k=1 l=+2: ``cross_data_s16[17]`` to
-               ``basis_im_s17[16]``
--262.9 tmo_bfg lane 0, tap-0 term k=3: tmo_out's ``data_pipe[897]``, which
-               synthesis joined with the equal sample delay of tmo_bfg, to
-               ``basis_re_s17[16]``
--260.4 tmo_bfg lane 0, cross term k=2 l=+1: ``cross_data_s16[31]`` to
-               ``basis_im_s17[16]``
--255.2 tmo_bfg lane 0, cross term k=3 l=+1: ``cross_data_s16[31]`` to
-               ``basis_im_s17[15]``
-====== ======= ==================================================================
-
-After:
+After the first step:
 
 ====== ======= ==================================================================
 Slack  Unit    Path (start to end)
@@ -199,23 +210,30 @@ Slack  Unit    Path (start to end)
 -171.3 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[34]``
 ====== ======= ==================================================================
 
-Before the change the latest path by the estimate was the stage-19
-multiply from tmo_bfg's ``basis_re_s18`` into tmo_cnv's ``k2_s19``. No path
-of tmo_cnv is among the twenty worst after it. The remaining misses are the
-tmo_bfg power-tree products of stages 14 and 15, whose stage-13 power word
-is an operand of two products, and paths in tmo_aln, tmo_lms (its
-multiplier array and the one-lane tmo_bfg of its core) and the tmo_out gain
-multiply, which lie outside tmo_cnv and tmo_bfg. Alone, tmo_bfg misses on
-the same power-tree products (-219.8 ps), on a cross-term basis product
-(-167.7 ps), whose final add synthesis builds as a partly rippled chain,
-and on the stage-12 CORDIC gain multiply (-145.0 ps). Synthesis sizes its
-adders for the estimate after layout, so a path that the estimate calls met
-can still show a negative unrepaired slack.
+After the second step:
 
-Two rounds of changes were made, as planned. The first (the copies of the
-basis operands, the carry-save tmo_cnv and the split write decode) gave
--313.5 ps unrepaired and -60 ps by the estimate on the full build, and the
-second (the Booth basis products) gave the figures above.
+====== ======= ==================================================================
+Slack  Unit    Path (start to end)
+====== ======= ==================================================================
+-221.8 tmo_aln correlator group 1: ``stream_mode`` to ``rr_c9[35]``
+-190.5 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[28]``
+-190.2 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[31]``
+-173.7 tmo_aln correlator group 1: ``stream_mode`` to ``rr_c9[31]``
+-165.6 tmo_aln correlator group 1: ``stream_mode`` to ``rr_c9[32]``
+-160.4 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[32]``
+-150.5 tmo_bfg lane 1, cross term k=3 l=-1: ``data_s16[1]`` to
+               ``basis_re_s17[16]``
+-149.0 tmo_aln correlator group 1: ``stream_mode`` to ``rr_c9[30]``
+-148.3 tmo_aln correlator group 1: ``stream_mode`` to ``ir_c9[34]``
+-143.0 tmo_lms the one-lane tmo_bfg of its core, cross term k=3 l=+2:
+               ``data_s16[5]`` to ``basis_re_s17[14]``
+====== ======= ==================================================================
+
+The next measures are a copy of ``stream_mode`` for each correlator group,
+kept apart with ``keep``, and for the basis products a final add that
+splits at the 17 bits that are dropped, so that the low half only forms a
+carry. Further down the list are the Farrow paths from ``horner_run``
+(-139.2 ps) and the digit select of ``tmo_aln_wmul`` (-138.8 ps).
 
 Mutants
 -------
