@@ -116,6 +116,12 @@ module tmo_bfg_term_chk (
   logic [33:0] expect_re;
   logic [33:0] expect_im;
   logic        known;
+  logic        loaded;
+
+  // The copies load every clock and have no reset, so they may differ from a
+  // random start state until the first edge.
+  initial loaded = 1'b0;
+  always_ff @(posedge clk) loaded <= 1'b1;
 
   always_comb begin
     expect_re = 34'(longint'(signed'(data_s16[15:0])) * longint'(pow_re_s16));
@@ -124,11 +130,11 @@ module tmo_bfg_term_chk (
   end
 
   a_basis_product :
-  assert property (@(posedge clk) known |-> prod_re == expect_re && prod_im == expect_im)
+  assert property (@(posedge clk) loaded && known |-> prod_re == expect_re && prod_im == expect_im)
   else $error("basis product (%h, %h) differs from (%h, %h)", prod_re, prod_im, expect_re, expect_im);
 
   a_power_copies :
-  assert property (@(posedge clk) known |-> pow_re_s16 == pow_im_s16)
+  assert property (@(posedge clk) loaded && known |-> pow_re_s16 == pow_im_s16)
   else $error("the power copies of one term differ");
 
 endmodule
