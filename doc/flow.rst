@@ -167,6 +167,7 @@ Run                          Unrepaired Estimate   Cells     Registers Area (um2
 full build, at the start     -322.1 ps  +12 ps     636,317   103,153   110,076
 full build, first step       -212.7 ps  +47 ps     736,044   121,206   126,011
 full build, second step      -221.8 ps  +41 ps     785,350   121,799   131,457
+full build, merged tree      -146.5 ps  +31 ps     793,065   123,699   132,711
 tmo_cnv alone, at the start  -352.9 ps  -207 ps    270,158   31,472    39,934
 tmo_cnv alone, first step    +95.1 ps   +156 ps    327,633   46,440    50,227
 tmo_bfg alone, at the start  -175.3 ps  +24 ps     59,534    8,239     8,948
@@ -241,6 +242,26 @@ kept apart with ``keep``, and for the basis products a final add that
 splits at the 17 bits that are dropped, so that the low half only forms a
 carry. Further down the list are the Farrow paths from ``horner_run``
 (-139.2 ps) and the digit select of ``tmo_aln_wmul`` (-138.8 ps).
+
+The row "merged tree" is ``make synth`` on the tree that also holds the
+full-precision write-back of tmo_lms_core and the new swap-queue rules. Its
+ten worst paths all lie in the adaptation side:
+
+====== ============ =============================================================
+Slack  Unit         Path (start to end)
+====== ============ =============================================================
+-146.5 tmo_aln      coarse ``unload_left[0]`` to squarer ``im_hl_1[27]``
+-127.4 tmo_aln      the same, to ``im_hl_1[26]``
+-114.0 tmo_aln      the same, to ``im_hl_1[25]``
+-97.5  tmo_aln      gain ``rn_re[23]`` to squarer ``re_hl_1[27]``
+-94.3  tmo_lms_core one-lane basis, cross term k=1: ``data_s16[11]`` to
+                    ``basis_re_s17[14]``
+-93.0  tmo_aln      Farrow ``line_c3[113]`` to ``prod_im_c4[33]`` of tap 3
+-89.9  tmo_lms_core MAC history ``lo_w1[16]`` to write-back ``q_j2[63]``
+-89.8  tmo_aln      ``stream_mode`` to correlator group 1 ``ii_c9[32]``
+-88.3  tmo_aln      the same, to ``ii_c9[33]``
+-86.1  tmo_lms_core write-back ``hi_c1[58]`` to ``hi_c2[58]``
+====== ============ =============================================================
 
 Formal proofs
 -------------
