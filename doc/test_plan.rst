@@ -470,7 +470,12 @@ Formal proofs
 -------------
 
 The proofs complement the testbench on the rules that random stimulus can
-miss. Each one is a SymbiYosys task with its own harness in ``dv/formal``,
+miss. swq_count and swq_watch found one such case: once the check of an
+engine push started in the clock after its accept edge, a request that met a
+flush in its own clock was still taken and started a check on the payload
+that the aborting engine had withdrawn. tmo_swq now takes no request that
+meets a non-revert flush, and starts a check only while the request is
+still held. Each one is a SymbiYosys task with its own harness in ``dv/formal``,
 and ``make formal`` runs them all (see Build flow, section Formal
 proofs). A bounded proof checks every input sequence of the given number of
 clocks from reset, and an unbounded one every reachable state. The times were

@@ -310,6 +310,9 @@ module tmo_swq #(
   // check starts in the clock after, against the count after that edge, as
   // a host push does behind the register file. A request that has had its
   // verdict or its cancel is not taken again while the engine lets it fall.
+  // A flush in the request's own clock is an abort that the engine answers by
+  // withdrawing the request, so that request is not taken, and a request that
+  // has fallen by the next clock does not start a check on a stale payload.
   reg  eng_req_q;
   wire eng_answered;
 
@@ -317,7 +320,7 @@ module tmo_swq #(
     if (!rst_n) begin
       eng_req_q <= 1'b0;
     end else begin
-      eng_req_q <= eng_push_req & ~eng_answered;
+      eng_req_q <= eng_push_req & ~eng_answered & ~(eng_flush & ~eng_push_revert);
     end
   end
 
@@ -332,7 +335,7 @@ module tmo_swq #(
   wire chk_engine = chk_src == TMO_SRC_ENGINE;
   wire chk_revert = chk_src == TMO_SRC_REVERT;
   wire start_host = csr_push_req & ~chk_running;
-  wire start_eng = eng_req_q & ~csr_push_req & ~chk_running;
+  wire start_eng = eng_req_q & eng_push_req & ~csr_push_req & ~chk_running;
   wire chk_start = start_host | start_eng;
   wire start_cut = start_eng & eng_flush & ~eng_push_revert;
   wire chk_withdrawn = chk_running & chk_engine & swq_moved_s1;
