@@ -284,7 +284,8 @@ model was run in a closed loop before any RTL of the engine existed.
        a sync seen from the forming of its index until the arm.
      - test_unit_in (revert index), test_unit_lms (sync at the request, in
        the check, at the verdict and at the arm), adp_revert (``make
-       test_tb``, revert index C + 66 at the top)
+       test_tb``: a known failure, the revert fires at C + 64 instead of
+       C + 66)
    * - A3
      - An engine push cancelled by a sync gets no verdict, and an engine
        that waits for one hangs.
