@@ -75,8 +75,8 @@ sample counter, the queue distances and the 40-bit convolution sum) are
 split into halves of at most 32 bits over two stages. A level of carry-save
 compressors holds no carry chain and is not counted as an add. A stage
 holds at most three levels of 3:2 compressors (or two of 4:2) in place of
-its add, which the 95 rows of each part of the convolution need in the five
-stages 20 to 24 (eleven 3:2 levels).
+its add. The convolution's carry-save reduction in stages 20 to 24 uses
+this.
 
 ====== ======== =========================================================
 Stage  Unit     Work
@@ -215,7 +215,9 @@ cost a bias below 2^-10 output LSB.
 
 Stages 20 to 24 reduce the rows ``k1``, ``-k3`` (real part), ``k1``, ``k2``
 (imaginary part) of every term and the identity term to two 40-bit rows with
-carry-save compressors. No carry-propagate add is made before stage 25, and
+carry-save compressors. A product may enter the reduction as the two rows of
+its multiplier, before any carry-propagate add, provided the rows add up to
+exactly the k above. No carry-propagate add is made before stage 25, and
 the recombination of ``p_re`` and ``p_im`` happens inside the reduction, so
 the order of the additions is free. The reduction works modulo 2^40, because
 acc is exact and fits S40. Stage 25 adds the lower halves of the two rows and
