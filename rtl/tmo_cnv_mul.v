@@ -19,43 +19,25 @@ module tmo_cnv_mul #(
   // in magnitude. The bias is a multiple of four, so the caller takes a
   // quarter of it off again after the drop.
   localparam integer DIGITS = X_W / 2;
-  localparam integer PP_W = Y_W + 1;
   localparam integer FULL_W = OUT_W + TMO_PDROP;
   localparam integer ROWS = DIGITS + 1;  // the last negate bit has a row of its own
 
   wire [ROWS*FULL_W-1:0] full_rows;
   wire [ROWS*OUT_W-1:0] rows;
-  wire [DIGITS-1:0] negate;
+  wire last_negate;
   wire low_carry;
 
   // PARTIAL PRODUCTS
-  wire [X_W:0] x_ext = {mul_x, 1'b0};
-  wire [PP_W-1:0] y_one = {mul_y[Y_W-1], mul_y};
-  wire [PP_W-1:0] y_two = {mul_y, 1'b0};
-
-  genvar digit;
-  generate
-    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
-      wire [2:0] bits = x_ext[2*digit+:3];
-      wire pick_one = bits[1] ^ bits[0];
-      wire pick_two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
-      wire [PP_W-1:0] magnitude = ({PP_W{pick_one}} & y_one) | ({PP_W{pick_two}} & y_two);
-      wire [PP_W-1:0] product = magnitude ^ {PP_W{bits[2]}};
-      wire [PP_W-1:0] product_biased = {~product[PP_W-1], product[PP_W-2:0]};
-      wire [FULL_W-1:0] product_row = {{(FULL_W - PP_W) {1'b0}}, product_biased} << (2 * digit);
-
-      assign negate[digit] = bits[2];
-
-      // Row d holds partial product d and, below it, the negate bit of d - 1.
-      if (digit == 0) begin : g_first
-        assign full_rows[0+:FULL_W] = product_row;
-      end else begin : g_next
-        wire [FULL_W-1:0] negate_row = {{(FULL_W - 1) {1'b0}}, negate[digit-1]} << (2 * digit - 2);
-
-        assign full_rows[digit*FULL_W+:FULL_W] = product_row | negate_row;
-      end
-    end
-  endgenerate
+  tmo_booth_rows #(
+      .X_W  (X_W),
+      .Y_W  (Y_W),
+      .ROW_W(FULL_W)
+  ) u_rows (
+      .booth_x          (mul_x),
+      .booth_y          (mul_y),
+      .booth_rows       (full_rows[0+:DIGITS*FULL_W]),
+      .booth_last_negate(last_negate)
+  );
 
   // TWO LSBS DROPPED
   // Columns 0 and 1 hold only the two low bits of the first partial product
@@ -66,7 +48,7 @@ module tmo_cnv_mul #(
   assign low_carry = full_rows[0] & full_rows[1] & full_rows[FULL_W];
 
   assign full_rows[DIGITS*FULL_W+:FULL_W] =
-      ({{(FULL_W - 1) {1'b0}}, negate[DIGITS-1]} << (2 * DIGITS - 2)) |
+      ({{(FULL_W - 1) {1'b0}}, last_negate} << (2 * DIGITS - 2)) |
       ({{(FULL_W - 1) {1'b0}}, low_carry} << TMO_PDROP);
 
   genvar row;

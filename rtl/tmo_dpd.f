@@ -6,6 +6,7 @@ tmo_txon_dly.v
 tmo_in.v
 tmo_bfg_cordic.v
 tmo_bfg_add.v
+tmo_booth_rows.v
 tmo_bfg_mul.v
 tmo_bfg_term.v
 tmo_bfg_hist.v

@@ -1,6 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/tmo_cnv_csa.v
 ../../../rtl/tmo_bfg_add.v
+../../../rtl/tmo_booth_rows.v
 ../../../rtl/tmo_bfg_mul.v
 ../../../rtl/tmo_aln_q8.v
 ../../../rtl/tmo_aln_lag.v

@@ -2,6 +2,7 @@
 ../../../rtl/tmo_bfg_cordic.v
 ../../../rtl/tmo_cnv_csa.v
 ../../../rtl/tmo_bfg_add.v
+../../../rtl/tmo_booth_rows.v
 ../../../rtl/tmo_bfg_mul.v
 ../../../rtl/tmo_bfg_term.v
 ../../../rtl/tmo_bfg_hist.v
