@@ -21,6 +21,16 @@ tmo_sim = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) $(5)
 tmo_sim_rand = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
 
+# Gate-level simulation of a netlist with the kit's cell models, in four
+# states from X: $(call tmo_sim_gl,FILELISTS,SOURCES,TOP,SEED,EXTRA)
+# The specify blocks and timing checks are left out, so every cell switches
+# in zero time. The cell models set their own time unit, so the testbench
+# gets one here.
+SIM_GL_THREADS ?= 2
+tmo_sim_gl = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) \
+  -nospecify -notimingchecks --timescale 1ns/1ps \
+  --threads $(SIM_GL_THREADS) --build-threads $(SIM_GL_THREADS) $(5)
+
 # Status of a run: $(call tmo_sim_status,FILE) gives the options that write
 # it to FILE, and $(call tmo_sim_refused,FILE) is a shell test that holds when
 # the sources did not build. FILE then starts with "refused", and with "ran"
