@@ -85,6 +85,11 @@ class tb_env;
     tmo_model_init(cross_en, model_adp);
     tmo_model_adp_built(model_adp);
     follow = model_adp != 0 && adp_en != 0;
+`ifdef TB_GATE_LEVEL
+    // A netlist has no tmo_lms to probe, so the model takes the open engine
+    // steps on its own clock counts.
+    follow = 1'b0;
+`endif
     tmo_model_adp_follow(int'(follow));
     vif.rst_n = 1'b0;
     vif.s_axis_tx_tvalid = 1'b0;
