@@ -25,6 +25,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/gls/gls.mk
 
 # BUILDS
 BUILDS               := full nocross noadp
@@ -49,6 +50,7 @@ help:
 	@echo "make synth         synthesis of the full build at the slow corner, into build/synth"
 	@echo "make synth-unit    synthesis of SYNTH_UNIT ($(SYNTH_UNIT)) on its own, into build/synth/unit_<name>"
 	@echo "make pnr           synthesis, layout, timing and equivalence of each unit in PNR_UNITS, into build/pnr"
+	@echo "make gls           the synthesized netlist in the simulator: start from X, latency and random, into build/gls"
 	@echo "make nmse          NMSE of the datapath against the double-precision model"
 	@echo "make mutants       mutants of the units in MUTANT_UNITS: $(or $(strip $(MUTANT_UNITS)),none)"
 	@echo "make formal        the SymbiYosys proofs of dv/formal/proofs.tsv"

@@ -1,0 +1,6 @@
++define+TB_GATE_LEVEL
++incdir+../tb
++incdir+../../rtl/include
+../tb/tb_if.sv
+../tb/tb_pkg.sv
+tb_gls_top.sv

@@ -1,0 +1,2 @@
++incdir+../../rtl/include
+tb_gls_xstart.sv
