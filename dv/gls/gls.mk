@@ -10,7 +10,7 @@ GLS_TIMEOUT  ?= 3600
 # netlist alone. xstart is the start from X, and xstart_rtl the same test on
 # the RTL. The others are tests of the top-level testbench with their seeds
 # of make test.
-GLS_TESTS := latency random
+GLS_TESTS ?= latency random
 GLS_RUNS  := compile xstart xstart_rtl $(GLS_TESTS)
 
 # CELL MODELS
@@ -63,7 +63,7 @@ $(GLS_OUT)/$(1)/status: gls-netlist
 	@if [ "$$$$(cat $$(@D)/rc)" = 0 ] && grep -q -E '^(TB_SUMMARY|GLS_XSTART|GLS_COMPILE) .*result=PASS' $$(@D)/run.log; \
 	then echo PASS > $$@; else echo FAIL > $$@; fi
 	@echo "gls: $$$$(cat $$@) $(1) $$$$(grep -o -m 1 'cycles=[0-9]*' $$(@D)/run.log)" \
-	  "$$$$(awk '{ printf "%.0f s, %.0f MB", $$$$1, $$$$2 / 1024 }' $$(@D)/time.txt 2>/dev/null)"
+	  "$$$$(tail -n 1 $$(@D)/time.txt 2>/dev/null | awk 'NF == 2 { printf "%.0f s, %.0f MB", $$$$1, $$$$2 / 1024 }')"
 endef
 
 $(foreach run,$(GLS_RUNS),$(eval $(call gls_run_rule,$(run))))
@@ -72,19 +72,20 @@ gls-runs: $(addprefix $(GLS_OUT)/,$(addsuffix /status,$(GLS_RUNS)))
 
 # ALL RUNS
 # Each run is counted from its status file, so one that never finished fails.
+# time.txt ends with the seconds and peak kB, after a line on a non-zero exit.
 gls:
 	@$(MAKE) --no-print-directory gls-netlist
 	@rm -f $(addprefix $(GLS_OUT)/,$(addsuffix /status,$(GLS_RUNS)))
 	@$(MAKE) --no-print-directory -k -j $(GLS_JOBS) gls-runs || true
 	@mkdir -p $(GLS_OUT)
-	@{ printf '%-8s %-6s %10s %9s %9s\n' run result cycles seconds 'peak MB'; \
+	@{ printf '%-14s %-6s %10s %9s %9s\n' run result cycles seconds 'peak MB'; \
 	  for run in $(GLS_RUNS); do \
 	    dir=$(GLS_OUT)/$$run; \
 	    result=$$(cat $$dir/status 2>/dev/null || echo FAIL); \
 	    cycles=$$(grep -o -m 1 'cycles=[0-9]*' $$dir/run.log 2>/dev/null | cut -d = -f 2); \
-	    figures=$$(awk '{ printf "%.0f %.0f", $$1, $$2 / 1024 }' $$dir/time.txt 2>/dev/null); \
-	    printf '%-8s %-6s %10s %9s %9s\n' $$run $$result $${cycles:--} $${figures:-- -}; \
-	  done; } | tee $(GLS_OUT)/results.txt
-	@failed=$$(awk 'NR > 1 && $$2 != "PASS"' $(GLS_OUT)/results.txt | wc -l); \
-	echo "gls: $$(( $(words $(GLS_RUNS)) - failed )) of $(words $(GLS_RUNS)) runs passed"; \
-	test $$failed -eq 0
+	    figures=$$(tail -n 1 $$dir/time.txt 2>/dev/null | awk 'NF == 2 { printf "%.0f %.0f", $$1, $$2 / 1024 }'); \
+	    printf '%-14s %-6s %10s %9s %9s\n' $$run $$result $${cycles:--} $${figures:-- -}; \
+	  done; } | tee $(GLS_OUT)/results.txt; \
+	passed=$$(awk 'NR > 1 && $$2 == "PASS"' $(GLS_OUT)/results.txt | wc -l); \
+	echo "gls: $$passed of $(words $(GLS_RUNS)) runs passed"; \
+	test $$passed -eq $(words $(GLS_RUNS))
