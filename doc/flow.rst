@@ -19,6 +19,8 @@ Target                What it runs
 ``elab``              synthesis lint of each build
 ``synth``             synthesis of the full build at the slow corner
 ``synth-unit``        synthesis of one unit on its own (``SYNTH_UNIT``)
+``gls``               the synthesized netlist in the simulator: the start from
+                      X and the top-level tests ``latency`` and ``random``
 ``pnr``               synthesis, layout, timing at both corners and equivalence
                       of each unit in ``PNR_UNITS``
 ``pnr-<unit>``        the same for one unit
@@ -262,6 +264,87 @@ Slack  Unit         Path (start to end)
 -88.3  tmo_aln      the same, to ``ii_c9[33]``
 -86.1  tmo_lms_core write-back ``hi_c1[58]`` to ``hi_c2[58]``
 ====== ============ =============================================================
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the flat netlist of synthesis (``build/synth/tmo_dpd.v``)
+in the simulator with the platform's functional models of the ASAP7 RVT
+cells, the five ``*_RVT_TT_*.v`` files of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The runs are four-state and
+start from X. The specify blocks and timing checks of the cells are left
+out, so every cell switches in zero time and the runs check function, not
+timing. Gate-level simulation is not part of CI.
+
+The netlist is reused when it is newer than every file of ``rtl/``.
+Otherwise the target first synthesizes the flat build alone into
+``build/synth/``, without the unit build of ``make synth``, on
+``SYNTH_THREADS`` threads (every core by default). ``GLS_BUILD``
+names the build (``full`` by default). A netlist whose ``summary.txt`` gives
+other parameters is refused, because the testbench learns the build from its
+own parameters.
+
+============== ==============================================================
+Run            What it runs
+============== ==============================================================
+``compile``    the netlist alone, ended at time zero, for the compile time
+               and memory
+``xstart``     the start from X (Top-level test plan, Gate-level runs)
+``xstart_rtl`` the same test on the RTL
+``latency``    the top-level test ``latency`` on its seed of ``make test``
+``random``     the top-level test ``random`` on its seed of ``make test``
+============== ==============================================================
+
+``GLS_JOBS`` runs (3) go at a time, each on ``SIM_GL_THREADS`` simulator
+threads (2), into ``build/gls/<run>/``. Each folder holds ``run.log``, the
+exit code and ``time.txt`` (seconds and peak memory in kB, from
+``/usr/bin/time``). A run passes with exit code 0 and a summary line with
+``result=PASS``, and a run stopped after ``GLS_TIMEOUT`` seconds (3,600)
+fails. The target prints a table, keeps it in ``build/gls/results.txt`` and
+fails unless every run passed. ``make gls-<run>`` makes one run.
+
+The top-level tests run in ``dv/gls/tb_gls_top.sv``, which holds the
+environment of ``tb_top`` and instantiates the netlist without parameters.
+``dv/gls/gls_tb.f`` leaves out the bound checkers and ``tb_adp_probe``,
+which look at nets inside the RTL that the flat netlist no longer has. It
+defines ``TB_GATE_LEVEL``, with which the model takes the engine's open
+steps (capture arm, first coefficient write, push request) on its own clock
+counts instead of following the probe. A test that runs the engine could
+then differ from the design in those clocks without a fault in either.
+``latency`` does not start the engine, and ``random``, which writes the
+adaptation window now and then at random, passed.
+
+The netlist holds four ``fakeram7_2048x39`` macros for the capture RAMs. The
+platform's model of the macro ORs a write into the old word and drives X on
+its read data in a clock without an access, so it does not behave as the
+array of ``tmo_ram_sp`` that the RTL runs use. ``dv/gls/fakeram7_2048x39.v``
+stands in for it with the behaviour of that array: a write replaces the
+word, and the read data holds until the next read. The runs therefore
+cannot show a read of RAM data in a clock where a real macro would no
+longer hold it.
+
+Measured by ``make gls`` on the netlist of the full build (790,539 cells,
+123,698 registers), three runs at a time, on the shared 8-core machine with
+a load of about 20 from other work:
+
+============== ======= ====== ======= =======
+Run            Clocks  Result Seconds Peak MB
+============== ======= ====== ======= =======
+``compile``    0       pass   21      950
+``xstart``     570     pass   26      1,095
+``xstart_rtl`` 570     pass   7       299
+``latency``    2,418   pass   82      1,497
+``random``     40,564  pass   212     1,815
+============== ======= ====== ======= =======
+
+The whole target took 233 seconds with the netlist in place. Synthesis of
+a missing netlist, made by ``make gls-netlist`` into a new folder
+(``GLS_NETLIST``) with ``SYNTH_THREADS=3``, took 394 seconds and 2.8 GB at
+the same load and gave the same cell and register counts. ``make
+gls-compile`` on its own took 7 seconds and 922 MB.
+Neither the simulator's Verilator-compatible mode nor the netlist
+of the build without the adaptation side was needed. The seconds include the
+compile of the netlist and, for the top-level tests, of the C++ model.
 
 Formal proofs
 -------------

@@ -478,6 +478,53 @@ failed. One test alone:
 
    make -f dv/tb/tb.mk tb-vl-full-push_order
 
+Gate-level runs
+---------------
+
+``make gls`` runs the synthesized netlist of the full build in the simulator,
+four-state and with zero-delay cells (Build flow, Gate-level simulation). The
+top-level tests ``latency`` and ``random`` run there as they are, on their
+seeds of ``make test``, and are compared with the bit-true model at the
+ports. The bound checkers and ``tb_adp_probe`` are left out, because they
+look at nets inside the RTL. The port assertions of ``tmo_dpd_chk`` are
+therefore not run on the netlist, since their file also binds a checker to
+internal nets.
+
+One further test, ``dv/gls/tb_gls_xstart.sv``, starts the netlist from X and
+checks the reset of the specification (Specification, Reset):
+
+* For three clocks every input is X, and so is every register of the
+  netlist and every word of the RAM models.
+* ``rst_n`` is then low for five clocks, with every valid and ready input,
+  ``sync`` and ``tx_on`` low and the data inputs X. From the second clock in
+  reset on, the five ready outputs and ``m_axis_tx_tvalid`` must be low.
+* After the release we watch 500 clocks without transfers, with the data
+  inputs still X, then send eight beats and read ID and CTRL.
+* In every clock after the release no control output may be X or Z:
+  ``m_axis_tx_tvalid``, both stream readies, AWREADY, WREADY, ARREADY,
+  BVALID, BRESP, RVALID, RRESP and ``irq``. The stream readies must be high
+  within four edges of the release and never fall, and ARREADY must be high
+  whenever no read is pending.
+* ``m_axis_tx_tvalid`` must equal the beat accepted 32 clocks before, so it
+  stays low until the first beat comes through. The beats carry even samples,
+  which the reset values pass unchanged (Specification, Convolution), and
+  each output beat must equal its input beat.
+* ID must read 0x544D4F01 and CTRL 0x1, both with OKAY.
+
+``GLS_TESTS`` names the top-level tests of a run, ``latency`` and ``random``
+by default. The other 22 tests listed under Tests, all but the ``adp_``
+tests and ``rand_init``, each passed once on the netlist, run by ``make gls``
+with their names in ``GLS_TESTS``. The ``adp_`` tests and ``rand_init`` were
+not run on the netlist. Without the probe the model cannot follow the
+engine's open steps, and ``rand_init`` draws a random start state for the
+module ``tmo_dpd`` of the RTL.
+
+A run of the start from X passes with exit code 0 and a ``GLS_XSTART`` line
+with ``result=PASS``. The run ``xstart_rtl`` of ``make gls`` runs the same
+test on the RTL. A copy of the test that never takes ``rst_n`` low failed on the
+netlist from the first clock after the release, on unknown readies, valids
+and responses.
+
 Formal proofs
 -------------
 
