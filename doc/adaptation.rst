@@ -197,6 +197,14 @@ error. The window is extended to the observation of the last sample to keep
 the rule simple. tmo_csr raises ``csr_gain_wr`` for one clock in the clock
 after the accept edge of any write to OUT_GAIN, whatever WSTRB holds.
 
+Code 6 ends at the beat that carries S + 4095, because a later sync cannot
+change the block. The reference is complete, and the tags of every reference
+sample were set in stage 1. The observation is timed in clocks from the start
+beat, and neither the observation stream nor the output stream stops at a
+sync, so observation sample k is still the sample that arrives k samples
+after sample 0. The index of the start is not used after the start match.
+The block therefore runs on to its last observation sample.
+
 Code 8 protects the one-lane basis, which is built with the shift of the start
 beat. A SHIFT change between blocks is legal, but it changes the meaning of
 the coefficients in use, so the host should restart the engine after one.

@@ -341,9 +341,15 @@ model was run in a closed loop before any RTL of the engine existed.
    * - A12
      - The scope of the SYNC rejection after the last beat is open.
      - low
-     - Beats from the arm up to the one that carries S + 4095.
-     - test_unit_cap (syncs before and inside the block, and one at
-       S + 4100, outside this scope, that it expects to reject)
+     - Beats from the arm up to the one that carries S + 4095. A later sync
+       leaves the block as it is, because the observation is timed in clocks
+       from the start beat and neither stream stops at a sync, so the block
+       runs on to its last observation sample.
+     - test_unit_cap (syncs before and inside the block, on the beats that
+       carry S + 4094 to S + 4097 of lane-0 and lane-1 blocks, at S + 4100,
+       and in the clocks of the last observation beat and of the done
+       decision), with the assertions a_sync_ends and a_sync_reason of
+       ``tmo_cap_chk`` in that testbench
    * - A13
      - CAP_ERROR and a SYNC rejection can both fire for one start.
      - low

@@ -754,9 +754,8 @@ it reaches any of these cases, so it is not counted here.
      - test_adp_model
    * - A12
      - Missing. A sync on the beats around S + 4095 can be driven at the
-       sync port. The one unit case past the block (a sync at S + 4100)
-       expects a SYNC rejection, so the scope of the fix is not what
-       test_unit_cap checks, and the two must be brought together.
+       sync port, but no top-level test aims one there. ``adp_sync`` puts its
+       sync inside the block.
      - test_unit_cap
    * - A13
      - Missing. A CAP_START behind the count together with a sync pulse can

@@ -199,7 +199,9 @@ module tmo_cap (
   wire seen_bank = |(lanes & bank_moved);
   wire seen_tx_gap = ref_beat & ~start & in_gap_s1;
   wire seen_obs_gap = obs_window & ~obs_beat;
-  wire seen_sync = (armed | running) & in_valid_s1 & in_sync_s1;
+  // A sync after the beat that carries S + 4095 is let through, because the
+  // observation is timed in clocks from the start beat and no index is used.
+  wire seen_sync = in_sync_s1 & ((armed & in_valid_s1) | ref_beat);
   wire seen_gain = (start | running) & csr_gain_wr;
   wire seen_shift = ref_beat & ~start & (in_shift_s1 != shift);
   wire seen = seen_txon | seen_byp | seen_bank | seen_tx_gap | seen_obs_gap | seen_sync |

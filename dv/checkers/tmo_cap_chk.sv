@@ -13,6 +13,9 @@ module tmo_cap_chk (
     input logic        cap_error,
     input logic        aln_ref_rd,
     input logic        aln_obs_rd,
+    input logic        in_valid_s1,
+    input logic        in_sync_s1,
+    input logic        ref_complete,
     // RAMs in the order REF0, REF1, OBS0, OBS1
     input logic [ 3:0] ram_ce,
     input logic [ 3:0] ram_we,
@@ -114,6 +117,19 @@ module tmo_cap_chk (
                                 cap_reason == TMO_ADP_REJ_NONE)
   else $error("rejection reason %0d with reject %0b", cap_reason, cap_reject);
 
+  // SYNC SCOPE
+  // A sync on a beat from the arm up to the one that carries S + 4095 ends the
+  // run, and a SYNC rejection has no other cause.
+  wire sync_in_scope = in_valid_s1 && in_sync_s1 && (cap_armed || (cap_running && !ref_complete));
+
+  a_sync_ends :
+  assert property (sync_in_scope && !lms_cap_arm && !lms_cap_disarm |=> cap_reject || cap_error)
+  else $error("a sync inside the block did not end the run");
+
+  a_sync_reason :
+  assert property (cap_reject && cap_reason == TMO_ADP_REJ_SYNC |-> $past(sync_in_scope))
+  else $error("SYNC rejection without a sync inside the block");
+
   // READS
   // The alignment reads only a captured block, between its done and the
   // next arm.
@@ -197,6 +213,9 @@ bind tmo_cap tmo_cap_chk u_cap_chk (
     .cap_error        (cap_error),
     .aln_ref_rd       (aln_ref_rd),
     .aln_obs_rd       (aln_obs_rd),
+    .in_valid_s1      (in_valid_s1),
+    .in_sync_s1       (in_sync_s1),
+    .ref_complete     (ref_complete),
     .ram_ce           ({obs_ce1, obs_ce0, ref_ce1, ref_ce0}),
     .ram_we           ({obs_we1, obs_we0, ref_we1, ref_we0}),
     .ram_addr         ({obs_ram_addr1, obs_ram_addr0, ref_ram_addr1, ref_ram_addr0})
@@ -224,13 +243,13 @@ module tmo_cap_wr_fv_chk #(
 
   localparam int WORDS = 2 ** ADDR_W;
 
-  bit   written0[WORDS];
-  bit   written1[WORDS];
+  bit written0[WORDS];
+  bit written1[WORDS];
   logic twice0;
   logic twice1;
   logic stopped;
   logic complete_q;
-  int   missing;
+  int missing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

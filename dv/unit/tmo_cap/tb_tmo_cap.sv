@@ -665,12 +665,54 @@ module tb_tmo_cap;
     // A sync after the last beat, while the observation is still coming in
     arm_at(src_count + 64'd300);
     src_evs.push_back('{EV_SYNC, src_count + 64'd300 + 64'd4100, 64'h77});
-    expect_result(RES_REJECT, R_SYNC);
+    expect_result(RES_DONE);
+    read_back(1'b0);
     ticks(4);
     // A sync that reloads the running count changes nothing.
     arm_at(src_count + 64'd300);
     src_evs.push_back('{EV_SYNC, src_count + 64'd300 + 64'd1000, src_count + 64'd300 + 64'd1000});
     expect_result(RES_DONE);
+    end_test();
+  endtask
+
+  // Arms a block at the given lead with a sync that moves the count on the
+  // beat that carries sample S + offset.
+  task automatic sync_on_sample(longint lead, longint offset, result_t want);
+    arm_at(src_count + 64'(lead));
+    src_evs.push_back('{EV_SYNC, tgt_start + 64'(offset), 64'h0000_0123_0000_0000});
+    expect_result(want, R_SYNC);
+    if (want == RES_DONE && last_result == RES_DONE) read_back(1'b0);
+    ticks(4);
+  endtask
+
+  // The same with the sync on the stage-1 beat of a clock after the start clock
+  task automatic sync_on_clock(longint lead, longint clock, result_t want);
+    arm_at(src_count + 64'(lead));
+    tick_to_rel(clock - 1);
+    src_evs.push_back('{EV_SYNC, src_count, 64'h0000_0456_0000_0000});
+    tick();
+    expect_true(cap_running, $sformatf("running in clock %0d after the start clock", clock));
+    expect_result(want, R_SYNC);
+    if (want == RES_DONE && last_result == RES_DONE) read_back(1'b0);
+    ticks(4);
+  endtask
+
+  task automatic test_sync_end();
+    start_test("sync around the end of the block");
+    // Lane-0 block: S + 4094 and S + 4095 share the last beat.
+    sync_on_sample(300, 4094, RES_REJECT);
+    sync_on_sample(300, 4095, RES_REJECT);
+    sync_on_sample(300, 4096, RES_DONE);
+    // Lane-1 block: S + 4095 and S + 4096 share the last beat.
+    sync_on_sample(301, 4094, RES_REJECT);
+    sync_on_sample(301, 4095, RES_REJECT);
+    sync_on_sample(301, 4096, RES_REJECT);
+    sync_on_sample(301, 4097, RES_DONE);
+    // In the clock of the last observation beat and in the clock after it
+    sync_on_clock(300, 31 + 2047, RES_DONE);
+    sync_on_clock(300, 31 + 2048, RES_DONE);
+    sync_on_clock(301, 31 + 2048, RES_DONE);
+    sync_on_clock(301, 31 + 2049, RES_DONE);
     end_test();
   endtask
 
@@ -932,6 +974,7 @@ module tb_tmo_cap;
     test_tx_stall();
     test_obs_gap();
     test_sync();
+    test_sync_end();
     test_gain();
     test_shift();
     test_lowest();

@@ -204,7 +204,8 @@ package tmo_cap_ref_pkg;
         state      = S_IDLE;
         n_error++;
       end else if (state != S_IDLE) begin
-        if (inp.valid && inp.sync) seen[R_SYNC] = 1'b1;
+        // SYNC: every beat from the arm up to the one carrying S + 4095
+        if (inp.valid && inp.sync && ref_last_clock < 0) seen[R_SYNC] = 1'b1;
 
         if (state == S_ARMED && inp.valid) begin
           if (inp.idx == s_idx) begin
