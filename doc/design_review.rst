@@ -35,9 +35,10 @@ First review
        capture, and the engine waits for an index it has passed.
      - high
      - A count-moving sync drops every entry less than the minimum lead
-       ahead of the loaded value, all four compared together. An armed or
-       running capture is abandoned with a reason code. A sync that reloads
-       the running count changes nothing.
+       ahead of the loaded value, all four compared together. An armed
+       capture, or a running one up to the beat that carries S + 4095 (see
+       A12), is abandoned with a reason code. A sync that reloads the running
+       count changes nothing.
      - sync_jump, sync_reload, adp_sync (``make test_tb``), test_unit_in,
        test_unit_cap
    * - R3
