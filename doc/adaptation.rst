@@ -98,8 +98,9 @@ seen while it is compared.
 
 The capture waits for the beat in stage 1 that carries S, that is a valid
 beat with ``in_idx_s1 = S`` (S is lane 0) or ``in_idx_s1 = S - 1`` (S is lane
-1). The arming logic forms ``S - 1`` when it arms, so the match is two 64-bit
-equalities.
+1). The lane-1 match is tested as ``in_idx_s1 + 1 = S`` bit by bit, without
+an adder. S and C are loaded straight from the ports in the clock of the arm
+pulse, and both the match and the sign of ``S - C`` use these registers.
 
 The beat that carries S is accepted at edge t and is in stage 1 in the clock
 that follows t. We call that clock the start clock.

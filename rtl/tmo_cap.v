@@ -83,57 +83,64 @@ module tmo_cap (
   wire obs_beat = s_axis_obs_tvalid & obs_ready;
 
   // ARMING
-  // S - 1 is kept as its low half and both choices of its high half, and the
-  // match picks one with the borrow of the low half. No carry then runs over
-  // 64 bits, and no path of the arm clock holds more than one 32-bit add. The
-  // sign of S - C takes the low half in the arm clock and the high half in
-  // the next.
-  wire [HALF_W-1:0] arm_lo = lms_cap_start[HALF_W-1:0];
-  wire [HALF_W-1:0] arm_hi = lms_cap_start[IDX_W-1:HALF_W];
-  wire [HALF_W:0] arm_diff_lo = {1'b0, arm_lo} - {1'b0, in_count[HALF_W-1:0]};
-
+  // S and C are loaded straight from the ports, with only the load enable in
+  // front of the registers, so that hold repair has setup room on these
+  // paths. The sign of S - C is formed in the next clock from both high-half
+  // results, picked by the borrow of the low half, so no carry runs over more
+  // than 32 bits.
   reg [IDX_W-1:0] start_idx;  // S
-  reg [HALF_W-1:0] start_lo_dec;  // low half of S - 1
-  reg [HALF_W-1:0] start_hi_dec;  // high half of S, less one
-  reg start_borrow;  // the low half of S is zero
-  reg [HALF_W-1:0] count_hi;  // high half of C
-  reg diff_borrow;
+  reg [IDX_W-1:0] count_arm;  // C
   reg check;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check        <= 1'b0;
-      start_idx    <= {IDX_W{1'b0}};
-      start_lo_dec <= {HALF_W{1'b0}};
-      start_hi_dec <= {HALF_W{1'b0}};
-      start_borrow <= 1'b0;
-      count_hi     <= {HALF_W{1'b0}};
-      diff_borrow  <= 1'b0;
+      check     <= 1'b0;
+      start_idx <= {IDX_W{1'b0}};
     end else begin
       check <= lms_cap_arm;
       if (lms_cap_arm) begin
-        start_idx    <= lms_cap_start;
-        start_lo_dec <= arm_lo - 1'b1;
-        start_hi_dec <= arm_hi - 1'b1;
-        start_borrow <= arm_lo == {HALF_W{1'b0}};
-        count_hi     <= in_count[IDX_W-1:HALF_W];
-        diff_borrow  <= arm_diff_lo[HALF_W];
+        start_idx <= lms_cap_start;
       end
     end
   end
 
-  wire [HALF_W-1:0] diff_hi = start_idx[IDX_W-1:HALF_W] - count_hi -
-      {{(HALF_W - 1) {1'b0}}, diff_borrow};
-  wire behind = check & diff_hi[HALF_W-1];
+  always @(posedge clk) begin
+    if (lms_cap_arm) begin
+      count_arm <= in_count;
+    end
+  end
+
+  wire [HALF_W:0] diff_lo = {1'b0, start_idx[HALF_W-1:0]} - {1'b0, count_arm[HALF_W-1:0]};
+  wire [HALF_W-1:0] diff_hi = start_idx[IDX_W-1:HALF_W] - count_arm[IDX_W-1:HALF_W];
+  wire [HALF_W-1:0] diff_hi_less = start_idx[IDX_W-1:HALF_W] + ~count_arm[IDX_W-1:HALF_W];
+  wire diff_negative = diff_lo[HALF_W] ? diff_hi_less[HALF_W-1] : diff_hi[HALF_W-1];
+  wire behind = check & diff_negative;
 
   // START MATCH
-  // A lane-1 start is a beat whose index is S - 1.
-  wire [HALF_W-1:0] idx_lo = in_idx_s1[HALF_W-1:0];
-  wire [HALF_W-1:0] idx_hi = in_idx_s1[IDX_W-1:HALF_W];
-  wire hi_same = idx_hi == start_idx[IDX_W-1:HALF_W];
-  wire hi_dec = idx_hi == start_hi_dec;
-  wire match0 = hi_same & (idx_lo == start_idx[HALF_W-1:0]);
-  wire match1 = (start_borrow ? hi_dec : hi_same) & (idx_lo == start_lo_dec);
+  // A lane-1 start is a beat whose index is S - 1, tested as index + 1 = S
+  // bit by bit. The two then differ in a run of low bits, below whose top
+  // bit the index holds ones, and at whose top bit S holds the one.
+  function one_before;
+    input [IDX_W-1:0] idx;
+    input [IDX_W-1:0] target;
+    reg [IDX_W-1:0] diff;
+    integer bit_no;
+    begin
+      diff       = idx ^ target;
+      one_before = diff[0];
+      for (bit_no = 0; bit_no < IDX_W - 1; bit_no = bit_no + 1) begin
+        if (diff[bit_no+1] & ~(idx[bit_no] & ~target[bit_no])) begin
+          one_before = 1'b0;
+        end
+        if (diff[bit_no] & ~diff[bit_no+1] & ~target[bit_no]) begin
+          one_before = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  wire match0 = in_idx_s1 == start_idx;
+  wire match1 = one_before(in_idx_s1, start_idx);
 
   reg [STATE_W-1:0] state;
   wire armed = state == ST_ARMED;

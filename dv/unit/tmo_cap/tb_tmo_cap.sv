@@ -524,6 +524,13 @@ module tb_tmo_cap;
     arm_at(64'hFFFF_FFFF_FFFF_FF01);
     expect_result(RES_DONE);
     read_back(1'b0);
+    // S = 0 on lane 1, carried by the beat whose index is 2^64 - 1
+    src_evs.push_back('{EV_SYNC, src_count + 64'd4, 64'hFFFF_FFFF_FFFF_FFE1});
+    ticks(6);
+    arm_at(64'h0000_0000_0000_0000);
+    expect_result(RES_DONE);
+    expect_true(m.odd == 1'b1, "the block at index 0 started on lane 1");
+    ticks(3);
     // Behind across the wrap
     src_evs.push_back('{EV_SYNC, src_count + 64'd4, 64'h0000_0000_0000_0000});
     ticks(8);
