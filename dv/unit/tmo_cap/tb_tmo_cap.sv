@@ -504,7 +504,7 @@ module tb_tmo_cap;
     result_t kind;
     int code;
     start_test("indices across the counter halves and the wrap");
-    // Low half of S zero on lane 1, so S - 1 borrows from the high half
+    // Low half of S zero on lane 1, so index + 1 carries into the high half
     src_evs.push_back('{EV_SYNC, src_count + 64'd4, 64'h0000_0004_FFFF_FF01});
     ticks(8);
     arm_at(64'h0000_0005_0000_0000);
