@@ -98,8 +98,9 @@ seen while it is compared.
 
 The capture waits for the beat in stage 1 that carries S, that is a valid
 beat with ``in_idx_s1 = S`` (S is lane 0) or ``in_idx_s1 = S - 1`` (S is lane
-1). The arming logic forms ``S - 1`` when it arms, so the match is two 64-bit
-equalities.
+1). The lane-1 match is tested as ``in_idx_s1 + 1 = S`` bit by bit, without
+an adder. S and C are loaded straight from the ports in the clock of the arm
+pulse, and both the match and the sign of ``S - C`` use these registers.
 
 The beat that carries S is accepted at edge t and is in stage 1 in the clock
 that follows t. We call that clock the start clock.
@@ -196,6 +197,14 @@ later changes part of the block, and the step would look like amplifier
 error. The window is extended to the observation of the last sample to keep
 the rule simple. tmo_csr raises ``csr_gain_wr`` for one clock in the clock
 after the accept edge of any write to OUT_GAIN, whatever WSTRB holds.
+
+Code 6 ends at the beat that carries S + 4095, because a later sync cannot
+change the block. The reference is complete, and the tags of every reference
+sample were set in stage 1. The observation is timed in clocks from the start
+beat, and neither the observation stream nor the output stream stops at a
+sync, so observation sample k is still the sample that arrives k samples
+after sample 0. The index of the start is not used after the start match.
+The block therefore runs on to its last observation sample.
 
 Code 8 protects the one-lane basis, which is built with the shift of the start
 beat. A SHIFT change between blocks is legal, but it changes the meaning of

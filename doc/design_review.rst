@@ -35,9 +35,10 @@ First review
        capture, and the engine waits for an index it has passed.
      - high
      - A count-moving sync drops every entry less than the minimum lead
-       ahead of the loaded value, all four compared together. An armed or
-       running capture is abandoned with a reason code. A sync that reloads
-       the running count changes nothing.
+       ahead of the loaded value, all four compared together. An armed
+       capture, or a running one up to the beat that carries S + 4095 (see
+       A12), is abandoned with a reason code. A sync that reloads the running
+       count changes nothing.
      - sync_jump, sync_reload, adp_sync (``make test_tb``), test_unit_in,
        test_unit_cap
    * - R3
@@ -341,9 +342,15 @@ model was run in a closed loop before any RTL of the engine existed.
    * - A12
      - The scope of the SYNC rejection after the last beat is open.
      - low
-     - Beats from the arm up to the one that carries S + 4095.
-     - test_unit_cap (syncs before and inside the block, and one at
-       S + 4100, outside this scope, that it expects to reject)
+     - Beats from the arm up to the one that carries S + 4095. A later sync
+       leaves the block as it is, because the observation is timed in clocks
+       from the start beat and neither stream stops at a sync, so the block
+       runs on to its last observation sample.
+     - test_unit_cap (syncs before and inside the block, on the beats that
+       carry S + 4094 to S + 4097 of lane-0 and lane-1 blocks, at S + 4100,
+       and in the clocks of the last observation beat and of the done
+       decision), with the assertions a_sync_ends and a_sync_reason of
+       ``tmo_cap_chk`` in that testbench
    * - A13
      - CAP_ERROR and a SYNC rejection can both fire for one start.
      - low
