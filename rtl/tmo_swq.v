@@ -305,20 +305,39 @@ module tmo_swq #(
     end
   end
 
+  // ENGINE REQUEST
+  // An engine push is accepted at the edge that samples its request and is
+  // checked from the clock after, against the count after that edge, as a
+  // host push is behind tmo_csr. A request that meets an abort in its own
+  // clock, or has fallen by the next clock, starts no check, because its
+  // payload is withdrawn. An answered request is not taken again as it falls.
+  reg  eng_req_q;
+  wire eng_answered;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_req_q <= 1'b0;
+    end else begin
+      eng_req_q <= eng_push_req & ~eng_answered & ~(eng_flush & ~eng_push_revert);
+    end
+  end
+
   // CHECK CONTROL
   // A moving sync inside a check restarts a host or revert push and cancels
   // an engine push, which the engine withdraws. A host push restarts once
   // and a second moving sync ends it with SYNC, so a run of syncs cannot hold
   // the host's write forever. A flush cancels an engine push, but a revert
-  // push runs on.
+  // push runs on. A flush in the clock an engine check starts cancels it at
+  // the next edge, so the bank stays locked for that one clock.
   wire chk_running = chk_valid_c1 | chk_valid_c2;
   wire chk_engine = chk_src == TMO_SRC_ENGINE;
   wire chk_revert = chk_src == TMO_SRC_REVERT;
   wire start_host = csr_push_req & ~chk_running;
-  wire start_eng = eng_push_req & ~csr_push_req & ~chk_running & ~(eng_flush & ~eng_push_revert);
+  wire start_eng = eng_req_q & eng_push_req & ~csr_push_req & ~chk_running;
   wire chk_start = start_host | start_eng;
+  wire start_cut = start_eng & eng_flush & ~eng_push_revert;
   wire chk_withdrawn = chk_running & chk_engine & swq_moved_s1;
-  wire chk_cancel = chk_withdrawn | (chk_running & chk_engine & eng_flush);
+  wire chk_cancel = chk_withdrawn | (chk_running & chk_engine & eng_flush) | start_cut;
   wire chk_abort = chk_running & chk_host & chk_again & swq_moved_s1;
   wire chk_restart = chk_running & ~chk_engine & swq_moved_s1 & ~chk_abort;
   wire start_bank = start_host ? csr_push_bank : eng_push_bank;
@@ -354,7 +373,7 @@ module tmo_swq #(
       chk_rule_tail <= {IDX_W{1'b0}};
       chk_rule_had  <= 1'b0;
     end else begin
-      chk_valid_c1 <= chk_start | chk_restart;
+      chk_valid_c1 <= (chk_start & ~start_cut) | chk_restart;
       if (chk_start) begin
         chk_host <= start_host;
         chk_bank <= start_bank;
@@ -644,6 +663,7 @@ module tmo_swq #(
   assign swq_push_done     = verdict & chk_host;
   assign swq_push_ok       = verdict & chk_host & accept;
   assign swq_push_rej      = (verdict & chk_host) ? reject : TMO_REJ_NONE;
+  assign eng_answered      = (verdict & ~chk_host) | chk_cancel;
   assign swq_eng_push_done = verdict & ~chk_host;
   assign swq_eng_push_ok   = verdict & ~chk_host & accept;
   assign swq_fire          = fire;

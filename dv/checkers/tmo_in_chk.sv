@@ -357,6 +357,7 @@ module tmo_in_fv_chk (
   localparam logic signed [63:0] GAP = TMO_MIN_GAP;
   localparam logic signed [63:0] FAR = 64'sd1 <<< (64 - TMO_FAR_SHIFT);
   localparam logic [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
+  localparam logic [1:0] ENG_VERDICT_AGE = TMO_PUSH_CLK;
 
   // LAST CLOCK
   logic        host_req_q;
@@ -493,7 +494,9 @@ module tmo_in_fv_chk (
 
   // VERDICT AGE
   // A new request may follow its verdict with no clock between. A host check
-  // restarts at one moving sync and a second one ends it with SYNC.
+  // restarts at one moving sync and a second one ends it with SYNC. The
+  // engine's age counts from the clock before its accept edge, and a revert
+  // that a sync restarts counts from the clock of that sync's pulse.
   logic [1:0] host_age_q;
   logic       host_again_q;
   logic [1:0] eng_age_q;
@@ -505,8 +508,8 @@ module tmo_in_fv_chk (
   wire        host_abort = host_live & host_again_q & in_sync_s1;
   wire        host_again = host_live & (host_again_q | in_sync_s1);
   wire  [1:0] host_age = (!host_live || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
-  wire  [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
-      eng_age_q + 2'd1;
+  wire  [1:0] eng_age = (!eng_req_q || eng_done_q) ? 2'd0 :
+      (eng_revert_q && in_sync_s1) ? 2'd1 : eng_age_q + 2'd1;
   wire eng_clean = (eng_age == 2'd0 || eng_clean_q) &&
       (eng_push_revert || (!in_sync_s1 && !eng_flush));
 
@@ -588,8 +591,8 @@ module tmo_in_fv_chk (
   else $error("host verdict %0d with a second sync %0b", in_push_rej, host_abort);
 
   a_fv_engine_verdict :
-  assert property (ages_checked |-> (!in_eng_push_done || eng_age == VERDICT_AGE) &&
-      (!(eng_push_req && eng_age == VERDICT_AGE && eng_clean) || in_eng_push_done))
+  assert property (ages_checked |-> (!in_eng_push_done || eng_age == ENG_VERDICT_AGE) &&
+      (!(eng_push_req && eng_age == ENG_VERDICT_AGE && eng_clean) || in_eng_push_done))
   else
     $error(
         "engine verdict %0b at age %0d, request %0b, revert %0b, clean %0b, sync %0b, flush %0b",

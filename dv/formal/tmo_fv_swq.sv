@@ -24,6 +24,7 @@ module tmo_fv_swq #(
 
   localparam [2:0] DEPTH = TMO_SWQ_DEPTH;
   localparam [1:0] VERDICT_AGE = TMO_PUSH_CLK - 1;
+  localparam [1:0] ENG_VERDICT_AGE = TMO_PUSH_CLK;
 
   localparam signed [IDX_W-1:0] LEAD = TMO_MIN_LEAD;
   localparam signed [IDX_W-1:0] BEHIND = TMO_MIN_LEAD + TMO_MIN_GAP;
@@ -303,7 +304,9 @@ module tmo_fv_swq #(
   // Counted from the first clock of a request, and again from a moving sync,
   // which restarts a host or revert check. A host check restarts once, and a
   // second moving sync ends it at once with SYNC. An engine push that a sync
-  // or a flush cancelled gets no verdict.
+  // or a flush cancelled gets no verdict. The engine's first clock is the one
+  // before its accept edge, so its verdict comes a clock later than the
+  // host's, and a revert that a sync restarts counts from that sync's pulse.
   reg [1:0] host_age_q = 2'd0;
   reg       host_again_q = 1'b0;
   reg [1:0] eng_age_q = 2'd0;
@@ -312,8 +315,8 @@ module tmo_fv_swq #(
   wire host_abort = host_live & host_again_q & in_sync_s1;
   wire host_again = host_live & (host_again_q | in_sync_s1);
   wire [1:0] host_age = (!host_live || in_sync_s1) ? 2'd0 : host_age_q + 2'd1;
-  wire [1:0] eng_age = (!eng_req_q || eng_done_q || (eng_revert_q && in_sync_s1)) ? 2'd0 :
-      eng_age_q + 2'd1;
+  wire [1:0] eng_age = (!eng_req_q || eng_done_q) ? 2'd0 :
+      (eng_revert_q && in_sync_s1) ? 2'd1 : eng_age_q + 2'd1;
   wire eng_clean = (eng_age == 2'd0 || eng_clean_q) && (eng_push_revert || (!in_sync_s1 && !eng_flush));
 
   always @(posedge clk) begin
@@ -387,8 +390,8 @@ module tmo_fv_swq #(
       assert (!(csr_push_req && host_age == VERDICT_AGE) || in_push_done);
       assert (!host_abort || (in_push_done && in_push_rej == TMO_REJ_SYNC));
       assert (!in_push_done || host_abort || in_push_rej != TMO_REJ_SYNC);
-      assert (!in_eng_push_done || eng_age == VERDICT_AGE);
-      assert (!(eng_push_req && eng_age == VERDICT_AGE && eng_clean) || in_eng_push_done);
+      assert (!in_eng_push_done || eng_age == ENG_VERDICT_AGE);
+      assert (!(eng_push_req && eng_age == ENG_VERDICT_AGE && eng_clean) || in_eng_push_done);
 `endif
     end
   end
