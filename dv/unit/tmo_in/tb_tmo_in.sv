@@ -412,11 +412,11 @@ module tb_tmo_in;
       end
       if (!st.host_req && $urandom_range(999) < p_flush_host) st.flush_host = 1'b1;
       if ($urandom_range(999) < p_flush_eng) begin
-        // A revert push in check finishes after the flush; its verdict is not
-        // for a later push.
+        // An abort withdraws an engine push at the edge before its flush, as
+        // tmo_lms does, but a revert push is held until its verdict.
         st.eng_flush = 1'b1;
-        st.eng_req   = 1'b0;
-        eng_cool     = TMO_PUSH_CLK + 1;
+        if (!st.eng_revert) st.eng_req = 1'b0;
+        eng_cool = TMO_PUSH_CLK + 1;
       end
       if (sync_hold == 0 && $urandom_range(999) < p_sync) begin
         st.sync = 1'b1;
@@ -795,6 +795,7 @@ module tb_tmo_in;
     logic [63:0] idx;
     int lates;
     int cancels;
+    int logged;
     start_test("join_at_sync_rule");
     beat_mode = BEAT_ALL;
     ticks(4);
@@ -803,8 +804,8 @@ module tb_tmo_in;
     load = m.count + 64'd6 - 64'd500;
     st.sync_load = load;
     ticks(3);
+    eng_request(1'b1, load + 64'd102, 1'b0);
     sync_now();
-    eng_request(1'b1, m.count + 64'd100, 1'b0);
     eng_settle(lates);
     expect_true(eng_log.size() == 1 && eng_log[0] === 1'b1, "engine push accepted");
     expect_true(lates == 0 && in_swq_count == 1 && m.q[0].src == TMO_SRC_ENGINE,
@@ -816,9 +817,9 @@ module tb_tmo_in;
     load = m.count + 64'd6 + 64'd1000;
     st.sync_load = load;
     ticks(3);
-    sync_now();
     idx = load - 64'd3000;
     eng_request(1'b0, idx, 1'b1);
+    sync_now();
     eng_settle(lates);
     beat_mode = BEAT_NONE;
     expect_true(eng_log.size() == 2 && eng_log[1] === 1'b1, "revert push accepted");
@@ -830,7 +831,7 @@ module tb_tmo_in;
     expect_true(m.n_rej[TMO_REJ_ORDER] == 1, "revert push rejected for ORDER");
     host_push_expect(1'b1, m.count + 64'd2000, TMO_REJ_NONE, "host behind the revert");
 
-    // Revert push in check runs through a flush
+    // Revert push in check runs through a flush, with its request held
     beat_mode = BEAT_NONE;
     ticks(4);
     while (m.q.size() != 0 && m.q[0].src == TMO_SRC_REVERT) begin
@@ -841,9 +842,11 @@ module tb_tmo_in;
     eng_request(1'b0, m.count + 64'd300, 1'b1);
     tick();
     cancels      = eng_cancels;
+    logged       = eng_log.size();
     st.eng_flush = 1'b1;
-    st.eng_req   = 1'b0;
     for (int i = 0; i < 6; i++) tick();
+    expect_true(eng_log.size() == logged + 1 && eng_log[$] === 1'b1 && !st.eng_req,
+                "revert push answered after the flush");
     expect_true(m.q.size() == 1 && m.q[0].src == TMO_SRC_REVERT && eng_cancels == cancels,
                 "revert push finished after the flush");
     end_test();
@@ -862,6 +865,7 @@ module tb_tmo_in;
       st.sync_load = load;
       ticks(3);
       eng_request(1'b1, random64(), 1'b1);
+      tick();
       for (int i = 0; i < offset; i++) tick();
       sync_now();
       eng_settle(lates);
@@ -884,6 +888,7 @@ module tb_tmo_in;
     st.sync_load = load;
     ticks(3);
     eng_request(1'b0, random64(), 1'b1);
+    tick();
     sync_now();
     st.sync_load = load + 64'd3000;
     tick();
@@ -963,8 +968,11 @@ module tb_tmo_in;
     idx     = m.count + 64'd70;
     logged  = eng_log.size();
     cancels = eng_cancels;
+    // The engine's request is accepted at the edge after its first clock, so
+    // it goes up a clock early to meet the sync at the same edge of its check.
     if (engine) begin
-      eng_request(1'b1, idx, 1'b0);
+      eng_request(1'b1, idx + 64'd2, 1'b0);
+      tick();
     end else begin
       st.host_req  = 1'b1;
       st.host_bank = 1'b1;
@@ -1672,6 +1680,65 @@ module tb_tmo_in;
     end_test();
   endtask
 
+  // ENGINE ACCEPT EDGE
+  // Raises an engine request in this clock, with a beat at every edge, and
+  // returns in the clock after its verdict. The request is accepted at the
+  // next edge e, the check runs against the count C after e, and the verdict
+  // must fall at edge e+3. The index is given as a lead on C.
+  task automatic eng_push_at_accept(logic bank, int lead, logic revert, output logic ok,
+                                    output logic [63:0] c);
+    logic [63:0] start_count;
+    int done_at;
+    int waited;
+    start_count   = m.count;
+    st.eng_req    = 1'b1;
+    st.eng_bank   = bank;
+    st.eng_idx    = start_count + 64'd2 + 64'(lead);
+    st.eng_revert = revert;
+    tick();
+    c = m.count;
+    expect_true(c == start_count + 64'd2, "a beat at the accept edge");
+    done_at = -1;
+    waited  = 0;
+    while (done_at < 0 && waited < 8) begin
+      if (in_eng_push_done === 1'b1) begin
+        done_at = waited;
+        ok = in_eng_push_ok;
+      end
+      tick();
+      waited++;
+    end
+    expect_true(done_at == TMO_PUSH_CLK - 1, $sformatf(
+                "engine verdict at edge e+%0d, expected e+%0d", done_at + 1, TMO_PUSH_CLK));
+    expect_true(!st.eng_req, "engine request down after its verdict");
+  endtask
+
+  task automatic test_eng_accept_edge();
+    logic ok;
+    logic [63:0] c;
+    bit seen;
+    start_test("engine_accept_edge");
+    beat_mode = BEAT_ALL;
+    ticks(4);
+
+    // LEAD is judged against the count after the accept edge.
+    eng_push_at_accept(1'b1, TMO_MIN_LEAD - 1, 1'b0, ok, c);
+    expect_true(ok === 1'b0 && in_swq_count == 0, "engine push 63 past C rejected");
+    eng_push_at_accept(1'b1, TMO_MIN_LEAD, 1'b0, ok, c);
+    expect_true(ok === 1'b1 && in_swq_count == 1, "engine push 64 past C accepted");
+    wait_fire(seen);
+    expect_fire(c + 64'(TMO_MIN_LEAD), 2'b11, "engine swap fires at C + 64");
+
+    // A revert takes C + 66 from the count after its accept edge.
+    eng_push_at_accept(1'b0, 0, 1'b1, ok, c);
+    expect_true(ok === 1'b1, "revert push accepted");
+    expect_true(dut.u_swq.q_idx[63:0] === c + 64'(TMO_MIN_LEAD + TMO_MIN_GAP),
+                "revert placed at C + 66");
+    wait_fire(seen);
+    expect_fire(c + 64'(TMO_MIN_LEAD + TMO_MIN_GAP), 2'b00, "revert fires at C + 66");
+    end_test();
+  endtask
+
   // RANDOM RUNS
   task automatic random_knobs(int flavour);
     set_quiet();
@@ -1840,6 +1907,7 @@ module tb_tmo_in;
     test_full();
     test_flushes();
     test_host_engine_same_clock();
+    test_eng_accept_edge();
     test_far_limit();
     test_far_flush();
     test_far_after_sync();

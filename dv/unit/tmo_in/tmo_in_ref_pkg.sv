@@ -81,6 +81,9 @@ package tmo_in_ref_pkg;
     // QUEUE
     swap_t                  q                                                                [   $];
 
+    // ENGINE REQUEST, sampled at edge k and neither answered nor cancelled
+    bit                     eng_req_q;
+
     // PUSH CHECK, accepted at edge chk_start
     bit                     chk_on;
     bit                     chk_host;
@@ -160,6 +163,7 @@ package tmo_in_ref_pkg;
       ev_fire_src  = '0;
       ev_late      = 0;
       q.delete();
+      eng_req_q     = 0;
       chk_on        = 0;
       chk_host      = 0;
       chk_bank      = 0;
@@ -343,8 +347,10 @@ package tmo_in_ref_pkg;
         x_left.push_back(e);
       end
 
-      // A free checker takes a new push, the host first.
-      if (!chk_on && (s.host_req || (s.eng_req && !(s.eng_flush && !s.eng_revert)))) begin
+      // A free checker takes a new push, the host first. The engine's request
+      // was accepted at edge k, so it starts now against the count after k if
+      // it is still held, and a flush in this clock cancels it at edge k+1.
+      if (!chk_on && (s.host_req || (eng_req_q && s.eng_req))) begin
         chk_on   = 1;
         chk_host = s.host_req;
         if (s.host_req) begin
@@ -355,6 +361,7 @@ package tmo_in_ref_pkg;
           chk_bank = s.eng_bank;
           chk_idx  = s.eng_idx;
           chk_src  = s.eng_revert ? TMO_SRC_REVERT : TMO_SRC_ENGINE;
+          if (s.eng_flush && !s.eng_revert) e_cancel = 1;
         end
         chk_again = 0;
         snapshot_check(e_pending);
@@ -390,6 +397,9 @@ package tmo_in_ref_pkg;
       if (e_abort) n_abort++;
       if (e_cancel) n_cancel++;
       if (e_done || e_cancel) chk_on = 0;
+      // A request that meets an abort in its own clock is not taken.
+      eng_req_q = s.eng_req && !(e_done && !e_host) && !e_cancel &&
+          !(s.eng_flush && !s.eng_revert);
 
       // A rule that acts while a check runs gives it a second tail.
       if (x_rule && chk_on) begin
