@@ -57,6 +57,7 @@ module tb_lms_in (
   logic chk_had;
   logic [63:0] chk_tail;
   logic chk_force;  // a rejection asked for by the test
+  logic eng_req_q;  // request sampled at the last edge, not yet answered
 
   // Queue view for the unit, updated with the edge like a register
   int q_size;
@@ -69,8 +70,11 @@ module tb_lms_in (
   wire chk_running = chk_c1 | chk_c2;
   wire chk_engine = chk_src == SRC_ENGINE;
   wire chk_revert = chk_src == SRC_REVERT;
-  wire start_eng = rst_n & eng_push_req & ~chk_running & ~(eng_flush & ~eng_push_revert);
-  wire chk_cancel = chk_running & chk_engine & (eng_flush | moved_s1);
+  // The check starts in the clock after the accept edge, while the request
+  // is still held.
+  wire start_eng = rst_n & eng_req_q & eng_push_req & ~chk_running;
+  wire start_cut = start_eng & eng_flush & ~eng_push_revert;
+  wire chk_cancel = (chk_running & chk_engine & (eng_flush | moved_s1)) | start_cut;
   wire chk_restart = chk_running & chk_revert & moved_s1;
   wire verdict = chk_c2 & ~chk_restart & ~chk_cancel;
 
@@ -125,6 +129,7 @@ module tb_lms_in (
       chk_c2   <= 1'b0;
       chk_src  <= SRC_HOST;
       chk_force <= 1'b0;
+      eng_req_q <= 1'b0;
       q_size    <= 0;
       q_targets <= 2'b00;
     end else begin
@@ -178,7 +183,8 @@ module tb_lms_in (
       queue = kept;
 
       // Check
-      chk_c1 <= start_eng | chk_restart;
+      eng_req_q <= eng_push_req & ~verdict & ~chk_cancel & ~(eng_flush & ~eng_push_revert);
+      chk_c1 <= (start_eng & ~start_cut) | chk_restart;
       chk_c2 <= chk_c1 & ~chk_restart & ~chk_cancel;
       if (start_eng) begin
         chk_src   <= eng_push_revert ? SRC_REVERT : SRC_ENGINE;

@@ -881,9 +881,10 @@ module tb_tmo_lms #(
   // A sync cancels the engine push in check: SYNC rejection and a new push
   // A count-moving sync from the forming of I to the arm pulse: the engine
   // withdraws, flushes and pushes the same swap again, counting nothing.
-  // The sync is seen in the request clock plus at, and at 3 is the arm clock
-  // after an accepted verdict. Back moves the count backwards, so the
-  // withdrawn arm finds its start ahead rather than behind.
+  // The sync is seen in the request clock plus at. The check starts at 1, the
+  // verdict falls at 3, and at 4 is the arm clock after an accepted verdict.
+  // Back moves the count backwards, so the withdrawn arm finds its start
+  // ahead rather than behind.
   task automatic test_sync_restart(int at, bit back);
     int clocks = 0;
     logic bank;
@@ -902,7 +903,7 @@ module tb_tmo_lms #(
     sync_req = 1'b1;
     @(negedge clk);
     bank = eng_push_bank;
-    if (at == 3) begin
+    if (at == 4) begin
       check(lms_cap_arm && !eng_push_req, "no arm pulse in the clock of the sync");
       check(verdicts == 1 && last_verdict_ok, "first push not accepted before the sync");
     end else begin
@@ -920,7 +921,7 @@ module tb_tmo_lms #(
     check(pushes == 2, "the swap was not pushed again");
     check(last_push_bank == bank, "the repeated push names another bank");
     check_eq(last_push_idx, push_count_r2 + 200, "repeated push index");
-    while (verdicts < ((at == 3) ? 2 : 1)) @(negedge clk);
+    while (verdicts < ((at == 4) ? 2 : 1)) @(negedge clk);
     idle_clocks(3);
     check(last_verdict_ok, "repeated push not accepted");
     check(ev_count[EV_DONE] == 1, "one DONE for the candidate");
@@ -1260,10 +1261,11 @@ module tb_tmo_lms #(
       "lock_during": test_lock_halt(1'b1);
       "push_halt": test_push_halt();
       "sync_at_request": test_sync_restart(0, 1'b0);
-      "sync_in_check": test_sync_restart(1, 1'b1);
-      "sync_at_verdict": test_sync_restart(2, 1'b0);
-      "sync_at_arm": test_sync_restart(3, 1'b0);
-      "sync_at_arm_back": test_sync_restart(3, 1'b1);
+      "sync_at_accept": test_sync_restart(1, 1'b0);
+      "sync_in_check": test_sync_restart(2, 1'b1);
+      "sync_at_verdict": test_sync_restart(3, 1'b0);
+      "sync_at_arm": test_sync_restart(4, 1'b0);
+      "sync_at_arm_back": test_sync_restart(4, 1'b1);
       "sync_capture": test_sync_capture();
       "error_single": test_error_halt("single");
       "error_first": test_error_halt("first");
@@ -1301,6 +1303,7 @@ module tb_tmo_lms #(
       "lock_during",
       "push_halt",
       "sync_at_request",
+      "sync_at_accept",
       "sync_in_check",
       "sync_at_verdict",
       "sync_at_arm",
