@@ -331,6 +331,16 @@ time. The host's pushes are refused while the engine is busy, and the engine
 stays busy while its own push is in check, so the two never wait together.
 If they did, the host push would go first.
 
+A host push is accepted at the edge that accepts its write to SWAP_PUSH. An
+engine push is accepted at the first edge that samples ``eng_push_req`` high.
+The engine must hold the request, with its bank, index and revert flag
+unchanged, up to and including the clock of its verdict
+(``in_eng_push_done``), unless it withdraws the push after a sync or an abort
+(see Sync rule and Flushes). tmo_in checks an engine request only while it is
+held. One that is low again in the clock after its accept edge starts no
+check, and neither does one that meets ``eng_flush`` in its own clock, unless
+it is a revert push.
+
 A push accepted at edge e is checked against the count C after edge e and
 gets its verdict at edge e+3 (TMO_PUSH_CLK), when an accepted entry becomes
 part of the queue. The distance ``d(a, b)`` is the 64-bit difference
