@@ -69,8 +69,8 @@ First review
        engine's swap queued, an abort answered at the edge where the swap
        fires and one a clock earlier, aborts mid capture, alignment and LMS
        pass with a new start at once), adp_err_first, adp_revert (``make
-       test_tb``: ERROR halt with no previous set and with a revert, the
-       second a known failure), test_unit_lms (aborts), checkers
+       test_tb``: ERROR halt with no previous set and with a revert),
+       test_unit_lms (aborts), checkers
        ``tmo_adp_chk`` and ``tmo_lms_chk`` (flush and abort)
    * - R6
      - With peaks at -1 dBFS, 2 dB of peak expansion and a gain of 0.7, the
@@ -282,10 +282,11 @@ model was run in a closed loop before any RTL of the engine existed.
      - high
      - tmo_in gives a revert its own index. The engine restarts its push on
        a sync seen from the forming of its index until the arm.
-     - test_unit_in (revert index), test_unit_lms (sync at the request, in
-       the check, at the verdict and at the arm), adp_revert (``make
-       test_tb``: a known failure, the revert fires at C + 64 instead of
-       C + 66)
+     - test_unit_in (revert index, and engine_accept_edge: LEAD and the
+       revert index C + 66 from the count C after the accept edge),
+       test_unit_lms (sync at the request, at the accept edge, in the check,
+       at the verdict and at the arm), adp_revert (``make test_tb``, both
+       simulators: the revert fires at C + 66)
    * - A3
      - An engine push cancelled by a sync gets no verdict, and an engine
        that waits for one hangs.

@@ -238,9 +238,9 @@ adp_err_first ERR_BOUND 0 and a continuous start: the first block halts with    
 adp_revert    a continuous run whose first block passes and swaps to bank 1,       R5, R7
               with ERR_BOUND written to 0 during its capture so that the second
               block copies it: the second block halts with ERROR after a revert
-              push (revert pushed, previous set), the revert fires and bank 0 is
-              active again, bank 1 keeps the first candidate; a known failure,
-              see Running
+              push (revert pushed, previous set), the revert fires on the beat
+              of index C + 66 that the model gives it and bank 0 is active
+              again, bank 1 keeps the first candidate
 adp_norm      NORM_BOUND 0 and a single-block run: the candidate is formed and     R7
               dropped, halt reason NORM, COEF_NORM not zero, BLOCKS 0, no
               ADP_DONE, banks unchanged
@@ -455,20 +455,11 @@ target, and a run of it that passes is listed as well.
 Known failures
 --------------
 
-``adp_revert`` fails in both simulators on one output beat. The engine's
-revert push request rises in the clock that ends at edge e, and the
-specification gives the revert entry the index C + 66, where C is the count
-after e. The design starts the check of an engine push in the clock of the
-request and takes the count after edge e - 1, so the revert fires on the
-beat with lane-0 index C + 64 (238028 with seed 1), one beat early. The entry
-still passes LEAD. Every other check of the test passes.
-
-A change that started the check in the clock after the accept edge made the
-test pass, but the queue proofs swq_count and swq_watch then showed that a
-request meeting an abort in its own clock, or withdrawn after a sync, still
-started a check on the payload that the engine had withdrawn, and the
-tmo_in unit testbench drives engine requests that a check started a clock
-later would miss. The change was taken back until both are settled.
+No test is listed in ``TB_KNOWN_FAIL`` now. ``adp_revert`` was, because
+tmo_swq started the check of an engine push in the clock of its request,
+against the count one beat before the accept edge, and gave the revert entry
+the index C + 64 where the specification gives C + 66. The check now starts
+in the clock after the accept edge, and the test passes in both simulators.
 
 A run counts as passed only with exit code 0 and a
 ``result=PASS`` summary, so a run that crashed or never started counts as
@@ -482,11 +473,17 @@ Formal proofs
 -------------
 
 The proofs complement the testbench on the rules that random stimulus can
-miss. swq_count and swq_watch found one such case in a change that was then
-taken back (see Known failures). Each one is a SymbiYosys task with its own harness in ``dv/formal``,
-and ``make formal`` runs them all (see Build flow, section Formal
-proofs). A bounded proof checks every input sequence of the given number of
-clocks from reset, and an unbounded one every reachable state. The times were
+miss. swq_count and swq_watch found one such case: once the check of an
+engine push started in the clock after its accept edge, a request that met
+an abort in its own clock, or that the engine had already dropped, still
+started a check on a withdrawn payload. tmo_swq now takes no request that
+meets a flush of the engine's entries in its own clock, and starts a check
+only while the request is held.
+
+Each proof is a SymbiYosys task with its own harness in ``dv/formal``, and
+``make formal`` runs them all (see Build flow, section Formal proofs). A
+bounded proof checks every input sequence of the given number of clocks from
+reset, and an unbounded one every reachable state. The times were
 measured by ``make formal`` on the 8-core machine with three proofs at a time,
 while other builds shared it. The whole run took 296 s, set by swq_fire,
 against the 8 minutes that CI allows it.
@@ -497,8 +494,8 @@ Proof             Engine        Depth       Time    Property
 swq_count         abc pdr       unbounded   27 s    Queue entries change only by a join, a
                                                     firing, a flush or the sync rule, a firing
                                                     removes exactly one, and every push gets its
-                                                    verdict in the third clock of its request or
-                                                    of its last restart. A host push that a
+                                                    verdict at the third edge after its accept
+                                                    edge or its last restart. A host push that a
                                                     second moving sync meets ends in that clock
                                                     with SYNC, and no other verdict is SYNC.
 swq_watch         smtbmc yices  10 clocks   35 s    A watched host or engine entry: every later
@@ -725,8 +722,8 @@ it reaches any of these cases, so it is not counted here.
        the netlist.
      - ``make synth`` (stage timing)
    * - A2 (sync from the forming of the index to the arm)
-     - Missing. ``adp_revert`` checks the revert index at the top and is a
-       known failure. No top-level test aims a sync at the engine's push.
+     - Missing. ``adp_revert`` checks the revert index C + 66 at the top,
+       but no top-level test aims a sync at the engine's push.
      - test_unit_in, test_unit_lms
    * - A3
      - Missing. No top-level test cancels an engine push with a sync.

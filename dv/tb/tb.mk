@@ -29,9 +29,7 @@ TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
 # Tests that fail on a fault the RTL owner has been given. Their runs are
 # reported as known failures and do not fail test_tb; one that passes is
 # reported too, so that it can leave the list.
-# adp_revert: the revert entry fires one beat before the specification's
-# index (C + 64, not C + 66, with C the count after the request's accept edge)
-TB_KNOWN_FAIL := adp_revert
+TB_KNOWN_FAIL :=
 TB_SEED := 1
 TB_SEED_random := 11
 TB_SEED_rand_init := 5
