@@ -485,45 +485,46 @@ Each proof is a SymbiYosys task with its own harness in ``dv/formal``, and
 bounded proof checks every input sequence of the given number of clocks from
 reset, and an unbounded one every reachable state. The times were
 measured by ``make formal`` on the 8-core machine with three proofs at a time,
-while other builds shared it. The whole run took 296 s, set by swq_fire,
-against the 8 minutes that CI allows it.
+while other builds kept it at a load of about 20. The whole run took 502 s,
+which is over the 8 minutes that CI allows it. An earlier run on a quieter
+machine took 296 s.
 
 ================= ============= =========== ======= ===========================================
 Proof             Engine        Depth       Time    Property
 ================= ============= =========== ======= ===========================================
-swq_count         abc pdr       unbounded   27 s    Queue entries change only by a join, a
+swq_count         abc pdr       unbounded   36 s    Queue entries change only by a join, a
                                                     firing, a flush or the sync rule, a firing
                                                     removes exactly one, and every push gets its
                                                     verdict at the third edge after its accept
                                                     edge or its last restart. A host push that a
                                                     second moving sync meets ends in that clock
                                                     with SYNC, and no other verdict is SYNC.
-swq_watch         smtbmc yices  10 clocks   35 s    A watched host or engine entry: every later
+swq_watch         smtbmc yices  10 clocks   69 s    A watched host or engine entry: every later
                                                     entry joins at least two samples behind it, a
                                                     revert joins only an empty queue, it lies 0
                                                     to 2^62 ahead of the count outside a sync
                                                     check, and SWAP_LATE rises when the sync rule
                                                     drops it, late or beyond 2^62.
-swq_fire          smtbmc yices  37 clocks   278 s   A watched host entry fires on the beat that
+swq_fire          smtbmc yices  37 clocks   382 s   A watched host entry fires on the beat that
                                                     carries its index, on either lane, with its
                                                     bank on the right lanes, every entry that
                                                     fires before it lies before it, and a firing
                                                     removes exactly one entry.
-lock              abc pdr       unbounded   52 s    An unlocked bank is not active and is named
+lock              abc pdr       unbounded   49 s    An unlocked bank is not active and is named
                                                     by no beat in stages 1 to 17.
-bank              smtbmc yices  20 clocks   3 s     Every term of a stage-18 sample holds the
+bank              smtbmc yices  20 clocks   4 s     Every term of a stage-18 sample holds the
                                                     parts and sums of the bank its lane's tag
                                                     names, as the write rules leave that bank.
-latency_full,     abc pdr       unbounded   153 s,  A beat accepted at edge t is presented after
-latency_nocross,                            98 s,   edge t+31 and no other valid leaves, in each
-latency_noadp                               119 s   build, bypass and every setting included.
-axil_adp,         abc pdr       unbounded   1 s,    No ready while reset is low, at most one
+latency_full,     abc pdr       unbounded   316 s,  A beat accepted at edge t is presented after
+latency_nocross,                            237 s,  edge t+31 and no other valid leaves, in each
+latency_noadp                               180 s   build, bypass and every setting included.
+axil_adp,         abc pdr       unbounded   2 s,    No ready while reset is low, at most one
 axil_noadp                                  1 s     write and one read open, no response without
                                                     a request, and every response within 6 clocks.
-cap_addr3,        abc pdr       unbounded   2 s,    Each address of both RAMs of a stream is
-cap_addr4                                   8 s     written at most once per block, and exactly
+cap_addr3,        abc pdr       unbounded   3 s,    Each address of both RAMs of a stream is
+cap_addr4                                   6 s     written at most once per block, and exactly
                                                     once when a kept block is complete.
-lms_seq           smtbmc yices  unbounded   1 s     A block that reached the alignment ends in a
+lms_seq           smtbmc yices  unbounded   2 s     A block that reached the alignment ends in a
                   (induction)                       write-back, a rejection or a halt within
                                                     127,216 clocks, under the 150,000 of the
                                                     specification.
