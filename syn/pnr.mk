@@ -20,7 +20,7 @@ PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_U
 # largest, with eight terms.
 PNR_PARAMS_tmo_csr       := CROSS_EN=1 ADP_EN=1
 PNR_PARAMS_tmo_cnv_bank  := TERMS=47 LANES=2 CSLOT_W=56
-PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 SUM_W=31
+PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 ACC_W=40
 PNR_PARAMS_tmo_bfg_lane  := CROSS_EN=1
 PNR_PARAMS_tmo_lms_wb    := CROSS_EN=1
 PNR_MACROS_tmo_cap       := fakeram7_2048x39
