@@ -18,8 +18,13 @@ PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_U
 # PNR_PARAMS_<unit> its parameters and PNR_MACROS_<unit> its RAM macros.
 # The parameters are those of the full build's instances. The slice is the
 # largest, with eight terms.
+#
+# The bank is the exception. With its 47 terms it synthesizes to 47,000 cells
+# and grows to 62,000 in layout, above the 40,000 at which a unit may be
+# shrunk, so it is laid out with 28 terms. Both lanes, both banks, both write
+# ports, the split address decode and every per-term path stay as they are.
 PNR_PARAMS_tmo_csr       := CROSS_EN=1 ADP_EN=1
-PNR_PARAMS_tmo_cnv_bank  := TERMS=47 LANES=2 CSLOT_W=56
+PNR_PARAMS_tmo_cnv_bank  := TERMS=28 LANES=2 CSLOT_W=56
 PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 ACC_W=40
 PNR_PARAMS_tmo_bfg_lane  := CROSS_EN=1
 PNR_PARAMS_tmo_lms_wb    := CROSS_EN=1
