@@ -65,8 +65,11 @@ pnr:
 	  python3 $(TMO_ROOT)/syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	  exit $$status
 
+# PNR_TABLE_ARGS=--rst prints the table as the README holds it.
+PNR_TABLE_ARGS ?=
+
 pnr-table:
-	@python3 $(TMO_ROOT)/syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+	@python3 $(TMO_ROOT)/syn/pnr_table.py $(PNR_TABLE_ARGS) $(PNR_DIR) $(PNR_UNITS)
 
 $(PNR_TARGETS): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*

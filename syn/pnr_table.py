@@ -91,10 +91,36 @@ def unit_row(unit_dir):
     return row, errors
 
 
+def grouped(cell):
+    try:
+        number = float(cell)
+    except ValueError:
+        return cell
+    if "." in cell:
+        return f"{number:,.1f}"
+    return f"{int(number):,}"
+
+
+def print_rst(rows):
+    header = [name[:1].upper() + name[1:] for name in rows[0]]
+    body = [[cell if column == 0 else grouped(cell) for column, cell in enumerate(row)]
+            for row in rows[1:]]
+    widths = [max(len(row[column]) for row in [header] + body) for column in range(len(header))]
+    rule = " ".join("=" * width for width in widths)
+    print(rule)
+    print(" ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip())
+    print(rule)
+    for row in body:
+        print(" ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(rule)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Layout table of the units in build/pnr.")
     parser.add_argument("pnr_dir", type=pathlib.Path)
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--rst", action="store_true",
+                        help="print a reStructuredText table with grouped digits")
     args = parser.parse_args()
 
     rows = [COLUMNS]
@@ -105,9 +131,12 @@ def main():
         if errors:
             failed.append(f"{unit}: {', '.join(errors)}")
 
-    widths = [max(len(row[column]) for row in rows) for column in range(len(COLUMNS))]
-    for row in rows:
-        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if args.rst:
+        print_rst(rows)
+    else:
+        widths = [max(len(row[column]) for row in rows) for column in range(len(COLUMNS))]
+        for row in rows:
+            print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     print("slacks in ps, WC slow corner and BC fast corner")
     for line in failed:
         print(f"FAIL {line}")
