@@ -5,29 +5,41 @@ PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := $(TMO_ROOT)/syn/config.mk
 PNR_UNITS  ?= tmo_in tmo_out tmo_csr tmo_div tmo_cap
 
-# Every unit that has a layout target, pnr-<unit>. tmo_aln and tmo_lms are
-# too large to lay out whole, so their sub-units stand in for them.
+# Every unit that has a layout target, pnr-<unit>. tmo_aln, tmo_lms and
+# tmo_lms_core are too large to lay out whole, so their sub-units stand in
+# for them.
 PNR_ALN_UNITS := tmo_aln_sq tmo_aln_wmul tmo_aln_coarse tmo_aln_farrow tmo_aln_pow8 \
   tmo_aln_corr3 tmo_aln_err tmo_aln_fine tmo_aln_gain
 PNR_LMS_UNITS := tmo_lms_regs tmo_lms_seq tmo_lms_wb
+PNR_CORE_UNITS := tmo_lms_pre tmo_lms_ldl tmo_lms_dc tmo_lms_mul tmo_lms_upd tmo_lms_pred \
+  tmo_lms_wsum
 PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_UNITS) \
-  $(PNR_LMS_UNITS) tmo_bfg_lane tmo_cnv_slice
+  $(PNR_LMS_UNITS) $(PNR_CORE_UNITS) tmo_bfg_lane tmo_cnv_slice
 
 # UNITS
 # PNR_TOP_<unit> is the module (the unit's own name by default),
 # PNR_PARAMS_<unit> its parameters and PNR_MACROS_<unit> its RAM macros.
-# The parameters are those of the full build's instances. The slice is the
-# largest, with eight terms.
+# The parameters are those of the full build's instances, and of its largest
+# instance where there are several (the slice of eight terms, the update of
+# three terms, the weighted sum of six products).
 #
 # The bank is the exception. With its 47 terms it synthesizes to 47,000 cells
 # and grows to 62,000 in layout, above the 40,000 at which a unit may be
 # shrunk, so it is laid out with 28 terms. Both lanes, both banks, both write
 # ports, the split address decode and every per-term path stay as they are.
+# The multiplier array of tmo_lms_core is 64 units (80,000 cells), each a
+# register, a product and a register with nothing shared, so 16 of them stand
+# for all 64.
 PNR_PARAMS_tmo_csr       := CROSS_EN=1 ADP_EN=1
 PNR_PARAMS_tmo_cnv_bank  := TERMS=28 LANES=2 CSLOT_W=56
 PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 ACC_W=40
 PNR_PARAMS_tmo_bfg_lane  := CROSS_EN=1
 PNR_PARAMS_tmo_lms_wb    := CROSS_EN=1
+PNR_PARAMS_tmo_lms_ldl   := CROSS_EN=1
+PNR_PARAMS_tmo_lms_dc    := CROSS_EN=1
+PNR_PARAMS_tmo_lms_mul   := MULS=16
+PNR_PARAMS_tmo_lms_upd   := TERMS=3
+PNR_PARAMS_tmo_lms_wsum  := PRODS=6
 PNR_MACROS_tmo_cap       := fakeram7_2048x39
 
 PNR_UTILIZATION ?= 40
