@@ -14,7 +14,7 @@ PNR_LMS_UNITS := tmo_lms_regs tmo_lms_seq tmo_lms_wb
 PNR_CORE_UNITS := tmo_lms_pre tmo_lms_ldl tmo_lms_dc tmo_lms_mul tmo_lms_upd tmo_lms_pred \
   tmo_lms_wsum
 PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_UNITS) \
-  $(PNR_LMS_UNITS) $(PNR_CORE_UNITS) tmo_bfg_lane tmo_cnv_slice
+  $(PNR_LMS_UNITS) $(PNR_CORE_UNITS) tmo_bfg_lane tmo_cnv_slice tmo_cnv_tree
 
 # UNITS
 # PNR_TOP_<unit> is the module (the unit's own name by default),
@@ -33,6 +33,7 @@ PNR_ALL_UNITS := tmo_in tmo_out tmo_csr tmo_div tmo_cap tmo_cnv_bank $(PNR_ALN_U
 PNR_PARAMS_tmo_csr       := CROSS_EN=1 ADP_EN=1
 PNR_PARAMS_tmo_cnv_bank  := TERMS=28 LANES=2 CSLOT_W=56
 PNR_PARAMS_tmo_cnv_slice := TERMS=8 SLOT_W=55 CSLOT_W=56 ACC_W=40
+PNR_PARAMS_tmo_cnv_tree  := ROWS=14 WIDTH=40 STAGES=2
 PNR_PARAMS_tmo_bfg_lane  := CROSS_EN=1
 PNR_PARAMS_tmo_lms_wb    := CROSS_EN=1
 PNR_PARAMS_tmo_lms_ldl   := CROSS_EN=1
