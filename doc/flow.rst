@@ -408,9 +408,9 @@ there. The time on an idle CI machine has not been measured.
 Layout
 ------
 
-The full build has about 636,000 cells, far more than one layout run takes
-in reasonable time, so we lay it out unit by unit. ``make pnr`` runs, for each
-unit in ``PNR_UNITS``:
+The full build has 793,065 cells (``make synth``), far above the 40,000
+cells at which the requirements allow layout unit by unit, so we lay it out
+unit by unit. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 
 * synthesis of the unit alone at the slow corner, with the stage files that
   guide the equivalence proof;
@@ -428,22 +428,46 @@ not part of CI.
 Units
 ~~~~~
 
-``PNR_UNITS`` holds ``tmo_in``, ``tmo_out``, ``tmo_csr``, ``tmo_div`` and
-``tmo_cap`` by default, and ``pnr-<unit>`` also takes the units below, each
-with the parameters of its instance in the full build:
+``PNR_UNITS`` holds every unit that has a layout target by default
+(``PNR_ALL_UNITS``), and ``pnr-<unit>`` lays out one of them:
 
-* ``tmo_cnv_bank`` (47 terms, two lanes) and ``tmo_cnv_slice`` with eight
-  terms, the largest slice;
-* ``tmo_bfg_lane``, one lane of ``tmo_bfg``, with cross terms;
+* ``tmo_in``, ``tmo_out``, ``tmo_csr``, ``tmo_div`` and ``tmo_cap`` whole;
+* ``tmo_cnv`` as ``tmo_cnv_slice`` with eight terms (the largest slice), the
+  cross-slice tree ``tmo_cnv_tree`` (14 rows of 40 bits, stages 23 and 24)
+  and ``tmo_cnv_bank`` with 28 of its 47 terms;
+* ``tmo_bfg`` as ``tmo_bfg_lane``, one lane with cross terms;
 * the sub-units of ``tmo_aln``: ``tmo_aln_sq``, ``tmo_aln_wmul``,
   ``tmo_aln_coarse``, ``tmo_aln_farrow``, ``tmo_aln_pow8``,
   ``tmo_aln_corr3``, ``tmo_aln_err``, ``tmo_aln_fine`` and ``tmo_aln_gain``;
 * the sub-units of ``tmo_lms``: ``tmo_lms_regs``, ``tmo_lms_seq`` and
-  ``tmo_lms_wb``.
+  ``tmo_lms_wb``;
+* the sub-units of ``tmo_lms_core``: ``tmo_lms_pre``, ``tmo_lms_ldl``,
+  ``tmo_lms_dc`` and ``tmo_lms_mul`` with 16 of its 64 units, and the parts
+  of ``tmo_lms_mac``: ``tmo_lms_upd`` (three terms), ``tmo_lms_pred`` and
+  ``tmo_lms_wsum`` (six products).
 
-Note that the logic of ``tmo_aln`` and ``tmo_lms`` outside these sub-units,
-``tmo_lms_core``, the other slices and the adder trees of ``tmo_cnv``, and the
-histogram logic of ``tmo_bfg`` are not laid out by any target.
+Each unit takes the parameters of its instance in the full build, or of its
+largest instance where there are several. A unit is shrunk only where it is
+above 40,000 cells, and only to a size that keeps every kind of path it has:
+
+* ``tmo_cnv_bank`` has 47,292 cells with 47 terms
+  (``make synth-unit SYNTH_UNIT=tmo_cnv_bank``) and grew to 62,273 in
+  layout. With 28 terms it keeps both lanes, both banks, both write ports,
+  the split address decode (three full groups of eight and part of a
+  fourth) and every per-term path. Only the read-back multiplexers are
+  narrower, 56 entries in place of 94.
+* ``tmo_lms_mul`` has 80,427 cells with 64 units
+  (``make synth-unit SYNTH_UNIT=tmo_lms_mul``). Its units are alike, each a
+  register, a product and a register, and share nothing, so 16 of them
+  stand for the rest.
+
+``tmo_lms_core`` (281,455 cells) and ``tmo_lms_mac`` (109,106 cells, both by
+``make synth-unit``) have no parameter that shrinks them and keeps their
+structure, so they are laid out as their parts. Note that the logic of
+``tmo_aln``, ``tmo_lms``, ``tmo_lms_core`` and ``tmo_lms_mac`` outside these
+sub-units, the two operand FIFOs of ``tmo_lms_core``, the other slices and
+the final adds and rounding of ``tmo_cnv`` (stages 25 to 27), and the
+histories of ``tmo_bfg`` outside its lanes are not laid out by any target.
 
 ``tmo_cap`` holds the four capture RAMs, each a ``fakeram7_2048x39`` macro of
 the platform, whose LEF and Liberty the flow reads only for that unit. The

@@ -3,7 +3,7 @@
 # syn/config.mk, timed at both corners and proved equal to its RTL.
 PNR_DIR    := $(BUILD_DIR)/pnr
 PNR_CONFIG := $(TMO_ROOT)/syn/config.mk
-PNR_UNITS  ?= tmo_in tmo_out tmo_csr tmo_div tmo_cap
+PNR_UNITS  ?= $(PNR_ALL_UNITS)
 
 # Every unit that has a layout target, pnr-<unit>. tmo_aln, tmo_lms and
 # tmo_lms_core are too large to lay out whole, so their sub-units stand in
