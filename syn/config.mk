@@ -27,6 +27,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION ?= $(TMO_UNIT_UTILIZATION)
 export PLACE_DENSITY    ?= $(TMO_UNIT_DENSITY)
 
+# PINS
+# Empty but for units with more port bits than the die edge holds at every
+# second track.
+export PLACE_PINS_ARGS = $(TMO_UNIT_PLACE_PINS_ARGS)
+
 # REPAIR MARGINS (ps)
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0

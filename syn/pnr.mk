@@ -43,6 +43,17 @@ PNR_PARAMS_tmo_lms_upd   := TERMS=3
 PNR_PARAMS_tmo_lms_wsum  := PRODS=6
 PNR_MACROS_tmo_cap       := fakeram7_2048x39
 
+# Units that sit between the engine's sequencer and its multiplier array have
+# thousands of port bits (8,050 in tmo_lms_dc, 7,261 in tmo_lms_pre, 2,774 in
+# tmo_lms_pred), more than the die edge holds at every second track, so their
+# pins take every track and the two largest a lower utilization.
+PNR_PINS_WIDE := -min_distance 1 -min_distance_in_tracks
+PNR_PINS_tmo_lms_dc   := $(PNR_PINS_WIDE)
+PNR_PINS_tmo_lms_pre  := $(PNR_PINS_WIDE)
+PNR_PINS_tmo_lms_pred := $(PNR_PINS_WIDE)
+PNR_UTILIZATION_tmo_lms_dc  := 25
+PNR_UTILIZATION_tmo_lms_pre := 18
+
 PNR_UTILIZATION ?= 40
 PNR_DENSITY     ?= 0.60
 
@@ -55,7 +66,7 @@ pnr_macro_libs  = $(foreach macro,$(PNR_MACROS_$(1)),$(LIB_DIR)/$(macro).lib)
 pnr_vars = TMO_ROOT=$(TMO_ROOT) TMO_UNIT=$(1) TMO_UNIT_TOP=$(call pnr_top,$(1)) \
   TMO_UNIT_NETLIST=$(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v \
   TMO_UNIT_MACROS='$(PNR_MACROS_$(1))' TMO_UNIT_UTILIZATION=$(call pnr_utilization,$(1)) \
-  TMO_UNIT_DENSITY=$(call pnr_density,$(1))
+  TMO_UNIT_DENSITY=$(call pnr_density,$(1)) TMO_UNIT_PLACE_PINS_ARGS='$(PNR_PINS_$(1))'
 
 # Seconds since a start time, appended to the unit's times.txt
 pnr_time = echo "$(2) $$(( $$(date +%s) - $(3) )) s" >> $(PNR_DIR)/$(1)/times.txt
