@@ -475,8 +475,17 @@ macro's Liberty has one corner, so both corners read the same file.
 ``PNR_TOP_<unit>``, ``PNR_PARAMS_<unit>`` and ``PNR_MACROS_<unit>`` give a
 unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
-density (0.60). ``make pnr`` lays out one unit at a time, and each flow
-takes three threads (``PNR_THREADS``).
+density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
+``make pnr`` lays out one unit at a time, and each flow takes three threads
+(``PNR_THREADS``).
+
+The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
+sit between its sequencer and its multiplier array and have 7,261, 8,050 and
+2,774 port bits. At every second track the die edge of their size holds too
+few of them, so their pins take every track, and ``tmo_lms_pre`` and
+``tmo_lms_dc`` are placed at a core utilization of 18% and 25%. Their dies
+are therefore sized by their ports, and their wires to the ports are longer
+than they would be in the full build.
 
 Corners and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~

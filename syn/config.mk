@@ -32,6 +32,12 @@ export PLACE_DENSITY    ?= $(TMO_UNIT_DENSITY)
 # second track.
 export PLACE_PINS_ARGS = $(TMO_UNIT_PLACE_PINS_ARGS)
 
+# HOLD REPAIR
+# Empty but for units whose hold repair needs more buffers than the flow's
+# budget allows (syn/pnr_hold.tcl).
+export POST_CTS_TCL            = $(TMO_UNIT_POST_CTS_TCL)
+export TMO_HOLD_BUFFER_PERCENT = $(TMO_UNIT_HOLD_BUFFER_PERCENT)
+
 # REPAIR MARGINS (ps)
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0

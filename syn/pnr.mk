@@ -54,6 +54,12 @@ PNR_PINS_tmo_lms_pred := $(PNR_PINS_WIDE)
 PNR_UTILIZATION_tmo_lms_dc  := 25
 PNR_UTILIZATION_tmo_lms_pre := 18
 
+# The input hold paths of tmo_lms_pred (2,688 product bits) need more hold
+# buffers than the flow's repair adds (it stopped at 2,789 with 1,469 ends
+# still missing), so syn/pnr_hold.tcl repairs them again with a budget of
+# PNR_HOLD_BUFFERS_<unit> percent of the cells.
+PNR_HOLD_BUFFERS_tmo_lms_pred := 150
+
 PNR_UTILIZATION ?= 40
 PNR_DENSITY     ?= 0.60
 
@@ -66,7 +72,9 @@ pnr_macro_libs  = $(foreach macro,$(PNR_MACROS_$(1)),$(LIB_DIR)/$(macro).lib)
 pnr_vars = TMO_ROOT=$(TMO_ROOT) TMO_UNIT=$(1) TMO_UNIT_TOP=$(call pnr_top,$(1)) \
   TMO_UNIT_NETLIST=$(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v \
   TMO_UNIT_MACROS='$(PNR_MACROS_$(1))' TMO_UNIT_UTILIZATION=$(call pnr_utilization,$(1)) \
-  TMO_UNIT_DENSITY=$(call pnr_density,$(1)) TMO_UNIT_PLACE_PINS_ARGS='$(PNR_PINS_$(1))'
+  TMO_UNIT_DENSITY=$(call pnr_density,$(1)) TMO_UNIT_PLACE_PINS_ARGS='$(PNR_PINS_$(1))' \
+  TMO_UNIT_POST_CTS_TCL=$(if $(PNR_HOLD_BUFFERS_$(1)),$(TMO_ROOT)/syn/pnr_hold.tcl) \
+  TMO_UNIT_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS_$(1))
 
 # Seconds since a start time, appended to the unit's times.txt
 pnr_time = echo "$(2) $$(( $$(date +%s) - $(3) )) s" >> $(PNR_DIR)/$(1)/times.txt
