@@ -496,11 +496,18 @@ a third of the period (671 ps) and a minimum of 20 ps, in and out. The clock
 of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 
 Note that the port delays count from the ideal clock edge, while the unit's
-registers see the clock after its own tree. A unit with a long clock tree
-therefore has input hold paths that are shorter than they would be at the
-top, where the neighbouring registers sit on the same tree. In ``tmo_cap``
-the tree gives 135 to 323 ps of latency (``make pnr``), and its input hold
-paths miss by up to 238 ps.
+registers see the clock after its own tree, 67 ps in ``tmo_div``, 160 to
+187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``). At the top the
+neighbouring registers sit on the same tree. A unit laid out alone therefore
+times its input paths about one tree latency too short, which is pessimistic
+for hold and optimistic for setup, and its output paths the other way round.
+In ``tmo_cap`` the input hold paths missed by up to 238 ps, and
+``tmo_lms_pred`` needs thousands of hold buffers on its inputs that the full
+build would not. Against that, a third of the period is more than a neighbour
+needs that drives the port straight from a register, as the multiplier array
+does for the engine's sub-units. Which of the two wins on a given path is
+not known until the units are laid out together, and the worst setup path of
+18 of the 25 units laid out starts at a port.
 
 The reset differs between the top and a unit. At the top, ``rst_n`` only
 reaches the reset synchronizer and is a false path. A unit laid out alone

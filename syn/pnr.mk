@@ -54,11 +54,13 @@ PNR_PINS_tmo_lms_pred := $(PNR_PINS_WIDE)
 PNR_UTILIZATION_tmo_lms_dc  := 25
 PNR_UTILIZATION_tmo_lms_pre := 18
 
-# The input hold paths of tmo_lms_pred (2,688 product bits) need more hold
-# buffers than the flow's repair adds (it stopped at 2,789 with 1,469 ends
-# still missing), so syn/pnr_hold.tcl repairs them again with a budget of
+# The input hold paths of tmo_lms_pred and tmo_lms_pre (2,688 and 2,604
+# product bits) need more hold buffers than the flow's repair adds (it
+# stopped at 2,789 and 4,185 with 1,469 and 1,480 ends still missing), so
+# syn/pnr_hold.tcl repairs them again with a budget of
 # PNR_HOLD_BUFFERS_<unit> percent of the cells.
-PNR_HOLD_BUFFERS_tmo_lms_pred := 150
+PNR_HOLD_BUFFERS_tmo_lms_pred := 100
+PNR_HOLD_BUFFERS_tmo_lms_pre  := 100
 
 PNR_UTILIZATION ?= 40
 PNR_DENSITY     ?= 0.60
