@@ -410,7 +410,7 @@ Layout
 
 The full build has 793,065 cells (``make synth``), far above the 40,000
 cells at which the requirements allow layout unit by unit, so we lay it out
-unit by unit. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
+that way. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 
 * synthesis of the unit alone at the slow corner, with the stage files that
   guide the equivalence proof;
@@ -477,7 +477,10 @@ unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
 density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
 ``make pnr`` lays out one unit at a time, and each flow takes three threads
-(``PNR_THREADS``).
+(``PNR_THREADS``). With two units at a time, under a load of 17 to 27 from
+other work, one unit's layout took 98 to 456 seconds (the table's last
+column), synthesis and the proof up to 36 and 50 seconds more, and all 27
+units 96 minutes of run time (``make pnr-<unit>``).
 
 The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
 sit between its sequencer and its multiplier array and have 7,261, 8,050 and
@@ -486,6 +489,16 @@ few of them, so their pins take every track, and ``tmo_lms_pre`` and
 ``tmo_lms_dc`` are placed at a core utilization of 18% and 25%. Their dies
 are therefore sized by their ports, and their wires to the ports are longer
 than they would be in the full build.
+
+The product inputs of ``tmo_lms_pre`` and ``tmo_lms_pred`` (2,604 and 2,688
+bits) need several hold buffers each, more than the flow's repair after the
+clock tree may add. The repair stopped at 4,185 and 2,789 buffers with about
+1,500 ends still missing, and both units then missed hold at both corners
+(by up to 106 ps), ``tmo_lms_pre`` setup as well by 0.7 ps. For these two
+units ``syn/pnr_hold.tcl`` repairs hold once more after the clock tree, with
+a budget of 100% of the cells (``PNR_HOLD_BUFFERS_<unit>``). That added
+4,850 and 5,953 buffers, which count in the table's cells, although the full
+build would not need most of them (see the port delays below).
 
 Corners and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,8 +510,8 @@ of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 
 Note that the port delays count from the ideal clock edge, while the unit's
 registers see the clock after its own tree, 67 ps in ``tmo_div``, 160 to
-187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``). At the top the
-neighbouring registers sit on the same tree. A unit laid out alone therefore
+187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``).
+At the top the neighbouring registers sit on the same tree. A unit laid out alone therefore
 times its input paths about one tree latency too short, which is pessimistic
 for hold and optimistic for setup, and its output paths the other way round.
 In ``tmo_cap`` the input hold paths missed by up to 238 ps, and
@@ -507,7 +520,7 @@ build would not. Against that, a third of the period is more than a neighbour
 needs that drives the port straight from a register, as the multiplier array
 does for the engine's sub-units. Which of the two wins on a given path is
 not known until the units are laid out together, and the worst setup path of
-18 of the 25 units laid out starts at a port.
+21 of the 27 units laid out starts at a port.
 
 The reset differs between the top and a unit. At the top, ``rst_n`` only
 reaches the reset synchronizer and is a false path. A unit laid out alone
@@ -544,7 +557,9 @@ decap cells), cell area, utilization of the core, the four slacks, unrouted
 nets, violations, the result of the proof and the layout time. A missing
 report, a missing or unreadable field, a negative slack, an unrouted net, a
 violation or a missing proof fails it, and ``make pnr`` with it.
-``make pnr-table`` prints the table again from ``build/pnr/``.
+``make pnr-table`` prints the table again from ``build/pnr/``, and with
+``PNR_TABLE_ARGS=--rst`` as a reStructuredText table with grouped digits, as
+the README holds it.
 
 Files
 ~~~~~
