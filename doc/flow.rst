@@ -451,8 +451,8 @@ largest instance where there are several. A unit is shrunk only where it is
 above 40,000 cells, and only to a size that keeps every kind of path it has:
 
 * ``tmo_cnv_bank`` has 47,292 cells with 47 terms
-  (``make synth-unit SYNTH_UNIT=tmo_cnv_bank``) and grew to 62,273 in
-  layout. With 28 terms it keeps both lanes, both banks, both write ports,
+  (``make synth-unit SYNTH_UNIT=tmo_cnv_bank``) and grew to 62,273 in a
+  layout of older RTL (``make pnr``). With 28 terms it keeps both lanes, both banks, both write ports,
   the split address decode (three full groups of eight and part of a
   fourth) and every per-term path. Only the read-back multiplexers are
   narrower, 56 entries in place of 94.
@@ -484,7 +484,7 @@ units 96 minutes of run time (``make pnr-<unit>``).
 
 The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
 sit between its sequencer and its multiplier array and have 7,261, 8,050 and
-2,774 port bits. At every second track the die edge of their size holds too
+2,774 port bits (``make pnr``, the pin placement's log). At every second track the die edge of their size holds too
 few of them, so their pins take every track, and ``tmo_lms_pre`` and
 ``tmo_lms_dc`` are placed at a core utilization of 18% and 25%. Their dies
 are therefore sized by their ports, and their wires to the ports are longer
