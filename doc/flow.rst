@@ -491,9 +491,9 @@ there. The time on an idle CI machine has not been measured.
 Layout
 ------
 
-The full build has about 636,000 cells, far more than one layout run takes
-in reasonable time, so we lay it out unit by unit. ``make pnr`` runs, for each
-unit in ``PNR_UNITS``:
+The full build has 793,065 cells (``make synth``), far above the 40,000
+cells at which the requirements allow layout unit by unit, so we lay it out
+that way. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 
 * synthesis of the unit alone at the slow corner, with the stage files that
   guide the equivalence proof;
@@ -511,22 +511,46 @@ not part of CI.
 Units
 ~~~~~
 
-``PNR_UNITS`` holds ``tmo_in``, ``tmo_out``, ``tmo_csr``, ``tmo_div`` and
-``tmo_cap`` by default, and ``pnr-<unit>`` also takes the units below, each
-with the parameters of its instance in the full build:
+``PNR_UNITS`` holds every unit that has a layout target by default
+(``PNR_ALL_UNITS``), and ``pnr-<unit>`` lays out one of them:
 
-* ``tmo_cnv_bank`` (47 terms, two lanes) and ``tmo_cnv_slice`` with eight
-  terms, the largest slice;
-* ``tmo_bfg_lane``, one lane of ``tmo_bfg``, with cross terms;
+* ``tmo_in``, ``tmo_out``, ``tmo_csr``, ``tmo_div`` and ``tmo_cap`` whole;
+* ``tmo_cnv`` as ``tmo_cnv_slice`` with eight terms (the largest slice), the
+  cross-slice tree ``tmo_cnv_tree`` (14 rows of 40 bits, stages 23 and 24)
+  and ``tmo_cnv_bank`` with 28 of its 47 terms;
+* ``tmo_bfg`` as ``tmo_bfg_lane``, one lane with cross terms;
 * the sub-units of ``tmo_aln``: ``tmo_aln_sq``, ``tmo_aln_wmul``,
   ``tmo_aln_coarse``, ``tmo_aln_farrow``, ``tmo_aln_pow8``,
   ``tmo_aln_corr3``, ``tmo_aln_err``, ``tmo_aln_fine`` and ``tmo_aln_gain``;
 * the sub-units of ``tmo_lms``: ``tmo_lms_regs``, ``tmo_lms_seq`` and
-  ``tmo_lms_wb``.
+  ``tmo_lms_wb``;
+* the sub-units of ``tmo_lms_core``: ``tmo_lms_pre``, ``tmo_lms_ldl``,
+  ``tmo_lms_dc`` and ``tmo_lms_mul`` with 16 of its 64 units, and the parts
+  of ``tmo_lms_mac``: ``tmo_lms_upd`` (three terms), ``tmo_lms_pred`` and
+  ``tmo_lms_wsum`` (six products).
 
-Note that the logic of ``tmo_aln`` and ``tmo_lms`` outside these sub-units,
-``tmo_lms_core``, the other slices and the adder trees of ``tmo_cnv``, and the
-histogram logic of ``tmo_bfg`` are not laid out by any target.
+Each unit takes the parameters of its instance in the full build, or of its
+largest instance where there are several. A unit is shrunk only where it is
+above 40,000 cells, and only to a size that keeps every kind of path it has:
+
+* ``tmo_cnv_bank`` has 47,292 cells with 47 terms
+  (``make synth-unit SYNTH_UNIT=tmo_cnv_bank``) and grew to 62,273 in a
+  layout of older RTL (``make pnr``). With 28 terms it keeps both lanes, both banks, both write ports,
+  the split address decode (three full groups of eight and part of a
+  fourth) and every per-term path. Only the read-back multiplexers are
+  narrower, 56 entries in place of 94.
+* ``tmo_lms_mul`` has 80,427 cells with 64 units
+  (``make synth-unit SYNTH_UNIT=tmo_lms_mul``). Its units are alike, each a
+  register, a product and a register, and share nothing, so 16 of them
+  stand for the rest.
+
+``tmo_lms_core`` (281,455 cells) and ``tmo_lms_mac`` (109,106 cells, both by
+``make synth-unit``) have no parameter that shrinks them and keeps their
+structure, so they are laid out as their parts. Note that the logic of
+``tmo_aln``, ``tmo_lms``, ``tmo_lms_core`` and ``tmo_lms_mac`` outside these
+sub-units, the two operand FIFOs of ``tmo_lms_core``, the other slices and
+the final adds and rounding of ``tmo_cnv`` (stages 25 to 27), and the
+histories of ``tmo_bfg`` outside its lanes are not laid out by any target.
 
 ``tmo_cap`` holds the four capture RAMs, each a ``fakeram7_2048x39`` macro of
 the platform, whose LEF and Liberty the flow reads only for that unit. The
@@ -534,8 +558,30 @@ macro's Liberty has one corner, so both corners read the same file.
 ``PNR_TOP_<unit>``, ``PNR_PARAMS_<unit>`` and ``PNR_MACROS_<unit>`` give a
 unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
-density (0.60). ``make pnr`` lays out one unit at a time, and each flow
-takes three threads (``PNR_THREADS``).
+density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
+``make pnr`` lays out one unit at a time, and each flow takes three threads
+(``PNR_THREADS``). With two units at a time, under a load of 17 to 27 from
+other work, one unit's layout took 98 to 456 seconds (the table's last
+column), synthesis and the proof up to 36 and 50 seconds more, and all 27
+units 96 minutes of run time (``make pnr-<unit>``).
+
+The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
+sit between its sequencer and its multiplier array and have 7,261, 8,050 and
+2,774 port bits (``make pnr``, the pin placement's log). At every second track the die edge of their size holds too
+few of them, so their pins take every track, and ``tmo_lms_pre`` and
+``tmo_lms_dc`` are placed at a core utilization of 18% and 25%. Their dies
+are therefore sized by their ports, and their wires to the ports are longer
+than they would be in the full build.
+
+The product inputs of ``tmo_lms_pre`` and ``tmo_lms_pred`` (2,604 and 2,688
+bits) need several hold buffers each, more than the flow's repair after the
+clock tree may add. The repair stopped at 4,185 and 2,789 buffers with about
+1,500 ends still missing, and both units then missed hold at both corners
+(by up to 106 ps), ``tmo_lms_pre`` setup as well by 0.7 ps. For these two
+units ``syn/pnr_hold.tcl`` repairs hold once more after the clock tree, with
+a budget of 100% of the cells (``PNR_HOLD_BUFFERS_<unit>``). That added
+4,850 and 5,953 buffers, which count in the table's cells, although the full
+build would not need most of them (see the port delays below).
 
 Corners and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,11 +592,18 @@ a third of the period (671 ps) and a minimum of 20 ps, in and out. The clock
 of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 
 Note that the port delays count from the ideal clock edge, while the unit's
-registers see the clock after its own tree. A unit with a long clock tree
-therefore has input hold paths that are shorter than they would be at the
-top, where the neighbouring registers sit on the same tree. In ``tmo_cap``
-the tree gives 135 to 323 ps of latency (``make pnr``), and its input hold
-paths miss by up to 238 ps.
+registers see the clock after its own tree, 67 ps in ``tmo_div``, 160 to
+187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``).
+At the top the neighbouring registers sit on the same tree. A unit laid out alone therefore
+times its input paths about one tree latency too short, which is pessimistic
+for hold and optimistic for setup, and its output paths the other way round.
+In ``tmo_cap`` the input hold paths missed by up to 238 ps, and
+``tmo_lms_pred`` needs thousands of hold buffers on its inputs that the full
+build would not. Against that, a third of the period is more than a neighbour
+needs that drives the port straight from a register, as the multiplier array
+does for the engine's sub-units. Which of the two wins on a given path is
+not known until the units are laid out together, and the worst setup path of
+21 of the 27 units laid out starts at a port.
 
 The reset differs between the top and a unit. At the top, ``rst_n`` only
 reaches the reset synchronizer and is a false path. A unit laid out alone
@@ -587,7 +640,9 @@ decap cells), cell area, utilization of the core, the four slacks, unrouted
 nets, violations, the result of the proof and the layout time. A missing
 report, a missing or unreadable field, a negative slack, an unrouted net, a
 violation or a missing proof fails it, and ``make pnr`` with it.
-``make pnr-table`` prints the table again from ``build/pnr/``.
+``make pnr-table`` prints the table again from ``build/pnr/``, and with
+``PNR_TABLE_ARGS=--rst`` as a reStructuredText table with grouped digits, as
+the README holds it.
 
 Files
 ~~~~~
