@@ -101,8 +101,9 @@ First review
      - medium
      - tmo_cnv is built from term slices and tmo_bfg from lane modules, so
        layout can take one slice and one lane. The whole design is
-       synthesized and timed.
-     - ``make synth`` (whole design); layout not run
+       synthesized and timed, and the slice, the cross-slice tree, the bank
+       (28 of 47 terms) and one lane are laid out and proved.
+     - ``make synth`` (whole design), ``make pnr`` (slice, tree, bank, lane)
 
 Second reading
 --------------

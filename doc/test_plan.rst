@@ -738,7 +738,7 @@ it reaches any of these cases, so it is not counted here.
    * - R8
      - Not a port behaviour. The cell count and the split into slices and
        lanes belong to the netlist.
-     - ``make synth``, layout not run
+     - ``make synth``, ``make pnr``
    * - S1 (engine entries)
      - Missing. No top-level test moves the count while an engine entry is
        queued. The host side is tested at the top by ``flush_far``,
