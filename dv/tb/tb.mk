@@ -21,6 +21,8 @@ TB_TESTS := regs rw_same swap_odd swap_wrap push_order sync_jump sync_reload \
   adp_zero adp_low
 TB_TESTS += adp_err_first adp_revert adp_norm adp_abort adp_fire_edge adp_gain_wr \
   adp_restart adp_reset
+TB_TESTS += reset_sat adp_sync_push adp_peak adp_arm_sync adp_passes adp_reason \
+  adp_rev_sync
 TB_TESTS_REDUCED := regs latency random
 # The engine writes 35 terms without cross terms, so a full block runs there too
 TB_TESTS_nocross := $(TB_TESTS_REDUCED) adp_gain_wr
@@ -31,7 +33,12 @@ TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
 # reported too, so that it can leave the list.
 # adp_revert: the revert entry fires one beat before the specification's
 # index (C + 64, not C + 66, with C the count after the request's accept edge)
-TB_KNOWN_FAIL := adp_revert
+# adp_sync_push: the engine push check starts a clock early, as in adp_revert,
+# so its verdict and the capture arm come a clock before the model's, and
+# syncs in the request's third and fourth clocks meet an armed capture
+# adp_reason: an accepted start clears the last rejection reason of
+# ADP_STATUS, which the model keeps
+TB_KNOWN_FAIL := adp_revert adp_sync_push adp_reason
 TB_SEED := 1
 TB_SEED_random := 11
 TB_SEED_rand_init := 5

@@ -184,6 +184,6 @@ function automatic tb_test tb_make_reset_test(string name, tb_env env);
       adp_reset = new(env);
       return adp_reset;
     end
-    default: return null;
+    default: return tb_make_review_test(name, env);
   endcase
 endfunction
