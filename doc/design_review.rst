@@ -38,8 +38,9 @@ First review
        ahead of the loaded value, all four compared together. An armed or
        running capture is abandoned with a reason code. A sync that reloads
        the running count changes nothing.
-     - sync_jump, sync_reload, adp_sync (``make test_tb``), test_unit_in,
-       test_unit_cap
+     - sync_jump, sync_reload, adp_sync, adp_arm_sync (``make test_tb``:
+       syncs that move the count between the arm and the start beat, in
+       single-block and continuous runs), test_unit_in, test_unit_cap
    * - R3
      - A bypass toggle or a one-clock transmit gap inside a capture block is
        accepted and corrupts the LMS update.
@@ -54,7 +55,8 @@ First review
      - Blocks below a power floor, or with a weak correlation peak, are
        rejected before any division. The divider's zero-divisor result is
        specified.
-     - adp_zero, adp_low (``make test_tb``), test_unit_aln
+     - adp_zero, adp_low, adp_peak (``make test_tb``: an observation of
+       full-scale noise gives PEAK and no division), test_unit_aln
    * - R5
      - After an abort the engine's swap can still put a candidate on air,
        and enabling with a host swap pending breaks the engine's bank
@@ -123,8 +125,9 @@ Second reading
      - A count-moving sync drops every engine entry, since the engine
        restarts its block anyway. SWAP_CTRL.FLUSH removes the host's
        entries.
-     - flush_far, far_push, far_order (``make test_tb``), test_unit_in,
-       test_unit_lms
+     - flush_far, far_push, far_order (``make test_tb``), adp_sync_push
+       (``make test_tb``: syncs with the engine's entry queued, a known
+       failure), test_unit_in, test_unit_lms
    * - S2
      - A push whose distance check is running when a sync moves the count
        passes against the old count and enters already late. Firing needs
@@ -140,7 +143,9 @@ Second reading
      - A revert entry survives the flush. A sync that would make it late
        moves it to the new count plus the minimum lead.
      - test_unit_in (revert entry kept by a flush and moved by a sync),
-       test_unit_lms (abort while a revert push is in check)
+       test_unit_lms (abort while a revert push is in check), adp_rev_sync
+       (``make test_tb``: an abort in the check of a revert push, which then
+       joins and fires)
    * - S4
      - A sync pulse in a clock without a beat is lost, and every later index
        is wrong with no status.
@@ -191,14 +196,17 @@ requirements by a reviewer who had no part in it.
      - A revert push is accepted only into an empty queue, so a revert entry
        is always at the head. Host entries within 66 of L are dropped when a
        revert moves.
-     - test_unit_in
+     - test_unit_in, adp_rev_sync (``make test_tb``: host entries behind a
+       revert entry and a sync that moves it, dropping the host entry at
+       L + 64)
    * - T2
      - A revert push in check is rejected LEAD by a sync, or cancelled by an
        abort, one clock before it would have survived as an entry.
      - high
      - A revert push restarts with a new index on a sync and survives an
        abort. tmo_in gives it its index, C + 66.
-     - test_unit_in
+     - test_unit_in, adp_rev_sync (``make test_tb``: syncs on every other
+       clock and an abort in the check of a revert push)
    * - T3
      - The recombination and tree adds are 37 to 40 bits wide, against the
        one-32-bit-add rule.
@@ -285,20 +293,23 @@ model was run in a closed loop before any RTL of the engine existed.
      - test_unit_in (revert index), test_unit_lms (sync at the request, in
        the check, at the verdict and at the arm), adp_revert (``make
        test_tb``: a known failure, the revert fires at C + 64 instead of
-       C + 66)
+       C + 66), adp_sync_push (``make test_tb``: syncs swept over the
+       engine's push from its request to after the arm, a known failure)
    * - A3
      - An engine push cancelled by a sync gets no verdict, and an engine
        that waits for one hangs.
      - high
      - The engine drops its request on the sync and pushes again.
-     - test_unit_lms
+     - test_unit_lms, adp_sync_push (``make test_tb``: syncs in the clocks
+       of the push request, a known failure)
    * - A4
      - A sync between an accepted engine push and the arm of the next
        capture drops the entry unseen, and the engine captures on the wrong
        bank.
      - high
      - The engine watches for a sync until the capture is armed.
-     - test_unit_lms
+     - test_unit_lms, adp_sync_push (``make test_tb``: syncs between the
+       verdict and the arm, a known failure)
    * - A5
      - A restoring divider with one quotient bit a clock needs a 49-bit
        subtract in one stage.
@@ -315,7 +326,8 @@ model was run in a closed loop before any RTL of the engine existed.
      - Four main passes exceed 150,000 clocks per block.
      - low
      - At most three passes.
-     - test_unit_lms, test_unit_lms_core
+     - test_unit_lms, test_unit_lms_core, adp_passes (``make test_tb``: a
+       block of three passes compared bit for bit with the model)
    * - A8
      - The whitening needs 33 products in 32 multiplier slots.
      - low
@@ -349,7 +361,8 @@ model was run in a closed loop before any RTL of the engine existed.
      - low
      - CAP_ERROR alone.
      - test_unit_cap (starts behind the count, with no sync), test_adp_model
-       (a start behind the count with syncs around the arm)
+       (a start behind the count with syncs around the arm), adp_arm_sync
+       (``make test_tb``: the same at the top, CAP_ERROR alone)
 
 Convolution review
 ------------------

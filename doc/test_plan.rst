@@ -269,6 +269,51 @@ adp_reset     rst_n asserted during a capture and during an LMS pass, each with 
               accepted at the edge where the readies rise, a write within two
               clocks of it and a beat accepted at that edge; reset values of the
               window, STATUS, queue and bank 1, then a full block to its swap
+reset_sat     rst_n asserted for 1, 2, 5 and 8 clocks with every lane of a full    --
+              pipeline saturating at the power shift (SHIFT 15 for every order),
+              the convolution (a coefficient near two) and the output; after each
+              release SAT_BFG, SAT_CNV and STATUS bits 4 and 5 read zero, and
+              SAT_OUT counts exactly the two lanes of each beat accepted after the
+              release, zero when no beat comes and both lanes of every beat of
+              32767 when the same input comes again at once
+adp_sync_push a continuous run with a train of 180 syncs that move the count,      A2, A3, A4, S1
+              three at each spacing from 4 to 15 clocks, from the write-back of
+              the first block on: syncs fall in the clocks of the engine's push
+              request, between an accepted verdict and the arm, and after the arm
+              with the engine's entry queued (each counted from tb_adp_probe, and
+              each required), no abandoned entry fires, no push is rejected, no
+              halt, the swap pushed after the train fires, and the next block is
+              written and pushed; a known failure, see Known failures
+adp_peak      a single block whose observation is full-scale noise unrelated to    R4
+              the downlink: rejected with PEAK (counter, last reason,
+              BLK_REJECTED), PWR above the floor, no POWER or GAIN rejection,
+              DELAY, GINV_RE and GINV_IM still zero since no division ran, no
+              halt, banks unchanged
+adp_arm_sync  starts with CAP_START behind the count and a sync pulse from one     R2, A13
+              clock before to five clocks after the accept edge of the start,
+              moving the count forward or back: CAP_ERROR alone, no rejection
+              counted, ENABLE clear; single-block starts with a sync after the arm
+              that jumps forward, jumps back and leaves the start ahead, or jumps
+              on the beat two samples before the start (SYNC each time), and one
+              that reloads the count on that beat (no SYNC, the block of zeros
+              ends with POWER); a continuous start with a sync after the arm
+              (SYNC, armed again, the next capture taken and rejected with POWER,
+              no halt)
+adp_rev_sync  a continuous run whose second block halts with ERROR after the first S3, T1, T2
+              has swapped: syncs that move the count on every other clock from its
+              pre-pass on hold the revert push in its check (state REVERT, push in
+              check), an abort is accepted there and the engine stays busy, the
+              stream stops with the last sync, and the revert joins, the run ends
+              not halted with the revert pushed; host pushes at L + 64, L + 66 and
+              L + 300 queue behind the revert entry, a sync to L moves it to
+              L + 64 and drops L + 64 (SWAP_LATE, three entries left), and the
+              revert and both host entries fire in turn
+adp_passes    a single block with three main passes (LMS_CFG 0x703): both banks,   A7
+              BLK_ERR and COEF_NORM compared with the model bit for bit, one block
+              written, no rejection
+adp_reason    the last rejection reason (POWER) stays in ADP_STATUS over a later   --
+              start, while that run is armed, after its abort and after a start
+              that ends with CAP_ERROR; a known failure, see Known failures
 rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
 ============= ==================================================================== ==========
@@ -470,6 +515,32 @@ started a check on the payload that the engine had withdrawn, and the
 tmo_in unit testbench drives engine requests that a check started a clock
 later would miss. The change was taken back until both are settled.
 
+``adp_sync_push`` fails in both simulators on the clocks of the engine's
+push, which we take to come from the same early check. With the push request
+rising in the clock that ends at edge r, the specification gives the verdict
+at r + 3, and the model follows it. The design drops the request after
+r + 2 and pulses the capture arm in the clock that ends at r + 3. A sync
+that moves the count at r + 2 is then in the check, so the push is cancelled
+and nothing is armed, but the design arms. A sync at r + 3 falls on the
+verdict edge and wins over the verdict, but in the design it meets a capture
+armed a clock before, which rejects the block with SYNC. With seed 1 the
+model does not expect 24 arm pulses (the syncs 8 and 9 clocks apart), and
+REJ_SYNC reads 90 against the model's 78. Every other check passes: no
+abandoned entry fires, no push is rejected, nothing halts, the swap pushed
+after the train fires, the second block is pushed, and both banks equal the
+model's. That the early check explains both differences is our reasoning,
+since no RTL with a later check was run against this test.
+
+``adp_reason`` fails in both simulators on the last rejection reason of
+ADP_STATUS. After a block rejected with POWER, the design clears bits 15:12
+at the next accepted start, and they read zero while the new run is armed,
+after its abort and after a start that ends with CAP_ERROR. The model keeps
+the reason. The specification (Tomelloso-DPD adaptation side, section Start
+and abort) has an accepted start clear the halt state and the flags, and we
+read the reason field as neither, so we count the design as wrong. The
+wording leaves room for the other reading, and the owner of the
+specification must decide between them.
+
 A run counts as passed only with exit code 0 and a
 ``result=PASS`` summary, so a run that crashed or never started counts as
 failed. One test alone:
@@ -643,14 +714,13 @@ Not proved:
 Not covered here
 ----------------
 
-* Of the adaptation side, syncs during an engine push, an abort while a
-  revert push is in check (S3), the LOCK and PUSH halts, a rejected revert
-  (REV_FAIL), the V_SAT and C_SAT flags and two or three main passes are not
-  tested at the top. A block that reaches the LMS is checked bit for bit
-  where the model and the design meet: output samples, coefficient reads,
-  and the window and STATUS once the engine and the model are both idle.
-  The clocks of the alignment, pre-pass, whitening and LMS phases are not
-  compared, because the specification leaves them open.
+* Of the adaptation side, the LOCK and PUSH halts, a rejected revert
+  (REV_FAIL) and the V_SAT and C_SAT flags are not tested at the top. A
+  block that reaches the LMS is checked bit for bit where the model and the
+  design meet: output samples, coefficient reads, and the window and STATUS
+  once the engine and the model are both idle. The clocks of the alignment,
+  pre-pass, whitening and LMS phases are not compared, because the
+  specification leaves them open.
 * The NMSE target against the double-precision model runs in the C++ harness,
   not here.
 * A flush inside a host push check cannot be made at the top level, because
@@ -669,8 +739,7 @@ We read the test code behind every case of ``doc/design_review.rst`` and asked
 whether a test of ``dv/tb`` or a harness run of the whole block exercises it.
 The cases below have none. Some cannot be reached from the ports, and for the
 others the top-level test has not been written, so only a unit testbench, a
-proof or the model's self-test covers them. A case with a part in brackets
-has a top-level test for the rest of its fix. The ``random`` test writes the
+proof or the model's self-test covers them. The ``random`` test writes the
 adaptation window now and then at random, but no cover point records whether
 it reaches any of these cases, so it is not counted here.
 
@@ -681,36 +750,10 @@ it reaches any of these cases, so it is not counted here.
    * - Case
      - Why there is no top-level test
      - Covered meanwhile by
-   * - R2 (sync between the arm and the start beat)
-     - Missing. ``adp_sync`` pulses sync inside the block, after S + 1500,
-       and no directed top-level test pulses it before the start beat.
-     - test_unit_cap
-   * - R4 (weak correlation peak)
-     - Missing. ``adp_zero`` and ``adp_low`` reach the POWER rejection only.
-       No top-level test drives an observation unrelated to the downlink,
-       which would give PEAK.
-     - test_unit_aln
    * - R8
      - Not a port behaviour. The cell count and the split into slices and
        lanes belong to the netlist.
      - ``make synth``, layout not run
-   * - S1 (engine entries)
-     - Missing. No top-level test moves the count while an engine entry is
-       queued. The host side is tested at the top by ``flush_far``,
-       ``far_push`` and ``far_order``.
-     - test_unit_in, test_unit_lms
-   * - S3
-     - Missing. An abort can be written at any clock, but no top-level test
-       aims one at a revert push in its check.
-     - test_unit_in, test_unit_lms
-   * - T1
-     - Missing. A revert entry is queued at the top by ``adp_revert``, but no
-       test follows it with host pushes and a moving sync.
-     - test_unit_in
-   * - T2
-     - Missing. No top-level test places a sync or an abort in the check of
-       a revert push.
-     - test_unit_in
    * - T3
      - Not a port behaviour. The adder widths belong to the netlist.
        ``worst_sum`` shows at the ports that the sum does not wrap.
@@ -724,25 +767,10 @@ it reaches any of these cases, so it is not counted here.
      - Not a port behaviour. Compressor levels and adds per stage belong to
        the netlist.
      - ``make synth`` (stage timing)
-   * - A2 (sync from the forming of the index to the arm)
-     - Missing. ``adp_revert`` checks the revert index at the top and is a
-       known failure. No top-level test aims a sync at the engine's push.
-     - test_unit_in, test_unit_lms
-   * - A3
-     - Missing. No top-level test cancels an engine push with a sync.
-     - test_unit_lms
-   * - A4
-     - Missing. No top-level test puts a sync between an accepted engine
-       push and the next arm.
-     - test_unit_lms
    * - A5
      - Internal. The division takes clocks that the ports do not show,
        because the specification leaves the alignment clocks open.
      - test_unit_aln, ``make synth``
-   * - A7
-     - Missing. Every top-level test and ``make adapt`` run one main pass,
-       although LMS_CFG can ask for more from the ports.
-     - test_unit_lms, test_unit_lms_core, proof lms_seq
    * - A8
      - Internal. The use of the multiplier slots is not visible at the
        ports. Blocks that reach the LMS are compared bit for bit at the top.
@@ -758,7 +786,3 @@ it reaches any of these cases, so it is not counted here.
        expects a SYNC rejection, so the scope of the fix is not what
        test_unit_cap checks, and the two must be brought together.
      - test_unit_cap
-   * - A13
-     - Missing. A CAP_START behind the count together with a sync pulse can
-       be driven from the ports. test_unit_cap has no sync in those cases.
-     - test_adp_model, test_unit_cap
