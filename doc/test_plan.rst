@@ -320,7 +320,7 @@ rand_init     the random test for 8,000 clocks, started from a random state     
 
 Every test runs on the full build (CROSS_EN=1, ADP_EN=1). ``regs``,
 ``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0, and
-``adp_gain_wr`` also on CROSS_EN=0. The model's adaptation side is enabled
+``adp_gain_wr``, ``reset_sat`` and ``adp_passes`` also on CROSS_EN=0. The model's adaptation side is enabled
 wherever ADP_EN is set. The ``adp_`` tests keep the stream free of gaps and
 the observation beat valid in every clock, so that only the fault they place
 can reject the block. The tests whose blocks reach the LMS drive Gaussian-like
