@@ -24,7 +24,8 @@ TB_TESTS += adp_err_first adp_revert adp_norm adp_abort adp_fire_edge adp_gain_w
 TB_TESTS += reset_sat adp_sync_push adp_peak adp_arm_sync adp_passes adp_reason \
   adp_rev_sync
 TB_TESTS_REDUCED := regs latency random
-# The engine writes 35 terms without cross terms, so full blocks run there too
+# Without cross terms the engine writes 35 terms and the cross-term banks are
+# not built, so full blocks and the reset of saturating traffic run there too
 TB_TESTS_nocross := $(TB_TESTS_REDUCED) adp_gain_wr reset_sat adp_passes
 TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
 
