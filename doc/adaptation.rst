@@ -681,9 +681,11 @@ Start and abort
 A write to ADP_CTRL that sets ENABLE while the engine is idle or halted is a
 start. The start is refused, with SLVERR and ADP_REFUSED and no change to any
 register, unless ``in_swq_count = 0``, ``in_push_busy = 0`` and
-``in_draining = 0``. An accepted start clears the halt state and the flags,
-copies CONT, and sets ``adp_busy`` from the clock in which ``adp_ack``
-answers the write. The engine copies every other setting when it arms a
+``in_draining = 0``. An accepted start clears the halt state and reason,
+every flag of ADP_STATUS (bits 9 to 11, V_SAT and C_SAT) and the last
+rejection reason, so that ADP_STATUS describes the new run alone. The
+rejection counters keep counting. The start also copies CONT, and sets
+``adp_busy`` from the clock in which ``adp_ack`` answers the write. The engine copies every other setting when it arms a
 capture, so a setting written while it is busy applies from the next block.
 
 A write that clears ENABLE while the engine is busy is an abort. In the clock

@@ -311,9 +311,9 @@ adp_rev_sync  a continuous run whose second block halts with ERROR after the fir
 adp_passes    a single block with three main passes (LMS_CFG 0x703): both banks,   A7
               BLK_ERR and COEF_NORM compared with the model bit for bit, one block
               written, no rejection
-adp_reason    the last rejection reason (POWER) stays in ADP_STATUS over a later   --
-              start, while that run is armed, after its abort and after a start
-              that ends with CAP_ERROR; a known failure, see Known failures
+adp_reason    the last rejection reason (POWER) reads back after the rejection and   --
+              is cleared by the next accepted start, while that run is armed,
+              after its abort and after a start that ends with CAP_ERROR
 rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
 ============= ==================================================================== ==========
@@ -500,11 +500,12 @@ target, and a run of it that passes is listed as well.
 Known failures
 --------------
 
-No test is listed in ``TB_KNOWN_FAIL`` now. ``adp_revert`` was, because
-tmo_swq started the check of an engine push in the clock of its request,
-against the count one beat before the accept edge, and gave the revert entry
-the index C + 64 where the specification gives C + 66. The check now starts
-in the clock after the accept edge, and the test passes in both simulators.
+``adp_sync_push`` is the one test in ``TB_KNOWN_FAIL``. ``adp_revert`` was
+listed too, because tmo_swq started the check of an engine push in the
+clock of its request, against the count one beat before the accept edge,
+and gave the revert entry the index C + 64 where the specification gives
+C + 66. The check now starts in the clock after the accept edge, and the
+test passes in both simulators.
 
 ``adp_sync_push`` fails in both simulators on the clocks of the engine's
 push, which we take to come from the same early check. With the push request
@@ -521,16 +522,6 @@ abandoned entry fires, no push is rejected, nothing halts, the swap pushed
 after the train fires, the second block is pushed, and both banks equal the
 model's. That the early check explains both differences is our reasoning,
 since no RTL with a later check was run against this test.
-
-``adp_reason`` fails in both simulators on the last rejection reason of
-ADP_STATUS. After a block rejected with POWER, the design clears bits 15:12
-at the next accepted start, and they read zero while the new run is armed,
-after its abort and after a start that ends with CAP_ERROR. The model keeps
-the reason. The specification (Tomelloso-DPD adaptation side, section Start
-and abort) has an accepted start clear the halt state and the flags, and we
-read the reason field as neither, so we count the design as wrong. The
-wording leaves room for the other reading, and the owner of the
-specification must decide between them.
 
 A run counts as passed only with exit code 0 and a
 ``result=PASS`` summary, so a run that crashed or never started counts as

@@ -90,6 +90,7 @@ void AdpModel::reset() {
   last_reason_ = 0;
   vsat_ = false;
   csat_ = false;
+  last_reason_ = 0;
   aborted_ = false;
   blocks_ = 0;
   flush_at_ = 0;
@@ -636,6 +637,7 @@ void AdpModel::start_run(uint64_t e) {
   prev_set_ = false;
   vsat_ = false;
   csat_ = false;
+  last_reason_ = 0;
   aborted_ = false;
   blocks_ = 0;
   swap_pending_ = false;

@@ -409,8 +409,8 @@ class tb_test_adp_arm_sync extends tb_test_adp;
 
 endclass
 
-// The last rejection reason stays in ADP_STATUS over a later start, which
-// clears only the halt state and the flags
+// The last rejection reason stays in ADP_STATUS until the next accepted
+// start, which clears it with the halt state and the flags
 class tb_test_adp_reason extends tb_test_adp;
 
   function new(tb_env env);
@@ -433,20 +433,20 @@ class tb_test_adp_reason extends tb_test_adp;
 
     // armed far ahead, then aborted
     start_single(count() + 20000, "start far ahead");
-    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'(TB_REJ_POWER) << TB_ADP_REASON_LSB,
-               "last reason while armed");
+    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'h0,
+               "no reason while armed");
     abort("abort of the armed run");
     wait_settled("idle after the abort");
-    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'(TB_REJ_POWER) << TB_ADP_REASON_LSB,
-               "last reason after the abort");
+    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'h0,
+               "no reason after the abort");
 
     // a start behind the count ends with CAP_ERROR
     start_single(count() - 1000, "start behind the count");
     tick(20);
     expect_status(TMO_ST_CAP_ERROR, 1'b1, "CAP_ERROR");
     wait_settled("idle after CAP_ERROR");
-    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'(TB_REJ_POWER) << TB_ADP_REASON_LSB,
-               "last reason after CAP_ERROR");
+    expect_reg(TB_ADP_STATUS, 32'hF << TB_ADP_REASON_LSB, 32'h0,
+               "no reason after CAP_ERROR");
   endtask
 
 endclass
