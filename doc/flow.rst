@@ -594,11 +594,13 @@ of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 Note that the port delays count from the ideal clock edge, while the unit's
 registers see the clock after its own tree, 67 ps in ``tmo_div``, 160 to
 187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``).
-At the top the neighbouring registers sit on the same tree. A unit laid out alone therefore
-times its input paths about one tree latency too short, which is pessimistic
+At the top the neighbouring registers sit on the same tree. A unit laid out
+alone therefore times its input paths about one tree latency too short, which is pessimistic
 for hold and optimistic for setup, and its output paths the other way round.
-In ``tmo_cap`` the input hold paths missed by up to 238 ps, and
-``tmo_lms_pred`` needs thousands of hold buffers on its inputs that the full
+In ``tmo_cap`` the input hold paths missed by up to 238 ps until the start
+index and count were loaded straight from the ports into registers with no
+logic in front, and even now its hold repair uses nearly its whole buffer
+budget on about 380 port bits. ``tmo_lms_pred`` needs thousands of hold buffers on its inputs that the full
 build would not. Against that, a third of the period is more than a neighbour
 needs that drives the port straight from a register, as the multiplier array
 does for the engine's sub-units. Which of the two wins on a given path is
