@@ -303,8 +303,8 @@ exit code and ``time.txt`` (seconds and peak memory in kB, from
 fails. The target prints a table, keeps it in ``build/gls/results.txt`` and
 fails unless every run passed. ``make gls-<run>`` makes one run.
 
-The top-level tests run in ``dv/gls/tb_gls_top.sv``, which holds the
-environment of ``tb_top`` and instantiates the netlist without parameters.
+The top-level tests run in ``tb_top``, which instantiates the netlist
+without parameters when ``TB_GATE_LEVEL`` is defined.
 ``dv/gls/gls_tb.f`` leaves out the bound checkers and ``tb_adp_probe``,
 which look at nets inside the RTL that the flat netlist no longer has. It
 defines ``TB_GATE_LEVEL``, with which the model takes the engine's open

@@ -23,7 +23,7 @@ GLS_SOURCES      = $(GLS_CELLS) $(GLS_NETLIST) $(GLS_DIR)/fakeram7_2048x39.v
 
 gls_cmd_compile = $(call tmo_sim_gl,,$(GLS_SOURCES) $(GLS_DIR)/tb_gls_compile.sv,tb_gls_compile,1,)
 gls_cmd_xstart = $(call tmo_sim_gl,$(GLS_DIR)/gls_xstart.f,$(GLS_SOURCES),tb_gls_xstart,1,)
-gls_cmd_test = $(call tmo_sim_gl,$(GLS_DIR)/gls_tb.f,$(GLS_SOURCES) $(TB_MODEL),tb_gls_top, \
+gls_cmd_test = $(call tmo_sim_gl,$(GLS_DIR)/gls_tb.f,$(GLS_SOURCES) $(TB_MODEL),tb_top, \
   $(call tb_seed,$(1)),$(call tb_args,$(GLS_BUILD),$(1)))
 gls_cmd_xstart_rtl = $(call tmo_sim_gl,$(RTL_FILELIST) $(GLS_DIR)/gls_xstart.f,,tb_gls_xstart,1,)
 gls_cmd = $(if $(filter compile xstart xstart_rtl,$(1)),$(gls_cmd_$(1)),$(call gls_cmd_test,$(1)))

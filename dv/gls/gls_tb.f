@@ -3,4 +3,4 @@
 +incdir+../../rtl/include
 ../tb/tb_if.sv
 ../tb/tb_pkg.sv
-tb_gls_top.sv
+../tb/tb_top.sv

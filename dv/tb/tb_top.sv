@@ -12,10 +12,16 @@ module tb_top;
 
   tb_if vif (.clk(clk));
 
+  // A synthesized netlist has no parameters, and CROSS_EN and ADP_EN then
+  // name the build it was synthesized from.
+`ifdef TB_GATE_LEVEL
+  tmo_dpd u_dut (
+`else
   tmo_dpd #(
       .CROSS_EN(CROSS_EN),
       .ADP_EN  (ADP_EN)
   ) u_dut (
+`endif
       .clk              (clk),
       .rst_n            (vif.rst_n),
       .s_axis_tx_tvalid (vif.s_axis_tx_tvalid),
