@@ -1394,7 +1394,9 @@ void test_engine_sync() {
     CHECK_EQ(b.m.adp().step_error(), 0);
   }
 
-  // at the verdict edge: the entry joins, is flushed, and the swap goes again
+  // at the verdict edge: the verdict stands and the entry joins, the engine
+  // sees the sync in the clock of its arm pulse, flushes the entry and pushes
+  // the swap again, with no second DONE
   {
     static LoopBench b(true);
     const uint64_t p = run_to_first_push(b);
@@ -1407,8 +1409,9 @@ void test_engine_sync() {
     b.sync = false;
     CHECK_EQ(w.verdicts, 1);
     CHECK_EQ(b.m.ingress().engine_entries(), 1);
-    CHECK_EQ(w.done, 0);
-    w.edge(b);
+    CHECK_EQ(w.done, 1);
+    w.edge(b);  // p + 4, the restart
+    CHECK_EQ(b.m.adp().state(), kAdpPush);
     CHECK_EQ(b.m.ingress().engine_entries(), 1);
     w.edge(b);  // p + 5, eng_flush
     CHECK_EQ(b.m.ingress().engine_entries(), 0);

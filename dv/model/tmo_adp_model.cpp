@@ -241,11 +241,11 @@ void AdpModel::edge(const AdpEdge &in, Ingress &ingress, const std::array<Bank, 
     swap_pending_ = false;
   }
   // A count-moving sync makes I stale from the clock that forms it until the
-  // capture at I is armed. It outranks a verdict in the same clock.
+  // capture at I is armed. The engine sees a sync that moves the count at
+  // edge e only in the clock after e, so a verdict at the edge of the sync
+  // stands, and the sync restarts the push in the clock of the arm pulse.
   if (phase_ == kPhPushCheck) {
-    if (ev.sync_moved) {
-      restart_push(e + 2);
-    } else if (ev.engine_verdict) {
+    if (ev.engine_verdict) {
       if (ev.engine_ok) {
         swap_pending_ = true;
         swap_bank_ = push_bank_;
@@ -257,6 +257,8 @@ void AdpModel::edge(const AdpEdge &in, Ingress &ingress, const std::array<Bank, 
       } else {
         halt(kHaltPush);
       }
+    } else if (ev.sync_moved) {
+      restart_push(e + 2);
     }
   } else if (phase_ == kPhArmWait && arm_kind_ == kArmSwap && moved_at(e, 1)) {
     arm_restart_edge_ = e;
