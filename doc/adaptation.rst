@@ -660,14 +660,32 @@ and arms the next capture with S = I, so the next block starts where the new
 bank does. A rejection halts the engine with reason PUSH.
 
 A count-moving sync makes I meaningless, and tmo_in cancels an engine push
-in check without a verdict when one arrives. The engine therefore watches
-``in_ev_sync_moved`` from the clock in which it starts forming I up to and
-including the clock of the arm pulse, and a pulse at the verdict edge wins
-over an accepted verdict. When the pulse comes in that window, the engine drops
+in check without a verdict when one arrives. ``in_ev_sync_moved`` is high in
+the clock after the edge at which a sync moves the count. The engine watches
+it from the clock in which it starts forming I up to and including the clock
+of the arm pulse. When the pulse comes in that window, the engine drops
 ``eng_push_req`` in the next clock, pulses ``eng_flush`` to remove its entry
-if it has already joined the queue, waits until ``in_sync_busy`` is low, and
-pushes the same swap again at a fresh I. No rejection is counted. From the
-arm on, the capture's SYNC rule covers the block.
+if it has already joined the queue, disarms the capture, waits until
+``in_sync_busy`` is low, and pushes the same swap again at a fresh I. No
+rejection is counted. From the clock after the arm pulse on, the capture's
+SYNC rule covers the block.
+
+The timing follows from a request that is first high in the clock ending at
+edge r. tmo_in accepts it at r and gives the verdict at r + 3 in
+``in_eng_push_done``, and an accepted push arms the capture in the clock
+ending at r + 4.
+
+* A sync at r - 1 or r makes the engine drop the request at r or r + 1 and
+  push again, because I was formed from a count that the sync replaced.
+  tmo_in starts no check for the first and cancels the second through
+  ``eng_flush``.
+* A sync at r + 1 or r + 2 cancels the check, so no verdict comes, and the
+  engine drops the request at r + 2 or r + 3.
+* A sync at r + 3 leaves the verdict alone. The entry joins, ADP_DONE is
+  raised and the capture is armed, and the pulse in the clock of the arm
+  pulse then disarms the capture and flushes the entry.
+* A sync while I is formed makes the engine form it again before it raises
+  the request.
 
 In single-block mode there is no push. The engine raises ADP_DONE and stops,
 and the host pushes the swap.
@@ -952,7 +970,12 @@ Clocks per block
 
 With REFINE = 3, one main pass, 47 terms and 98 clocks a division. The
 alignment, pre-pass and whitening rows are those measured in the unit
-testbenches of tmo_aln and tmo_lms_core.
+testbenches of tmo_aln and tmo_lms_core. The push row runs from the edge that
+ends the write-back to the verdict edge: two clocks to form I, the request,
+and the verdict three edges after its accept edge. We measured it on the
+second block of adp_sync_push (``make tb-sim-full-adp_sync_push``), which no
+sync meets, with the sequencer's state and ``in_eng_push_done`` printed from
+a copy of the RTL.
 
 ========================== ===================================== ==========
 Phase                      Work                                  Clocks
@@ -966,13 +989,13 @@ Pre-pass                   3,076 + 40, one division              3,204
 Whitening                  24 divisions, 200 wide products       3,042
 Main pass                  8 x 3,076 + 40                        24,648
 Write-back                 47 reads, mapping, 47 writes          600
-Push                       verdict                               5
-Total                                                            80,202
+Push                       index, request and verdict            6
+Total                                                            80,203
 ========================== ===================================== ==========
 
 That is 163 us at 491.52 MHz, well under the 150,000 clocks that a block with
 one main pass may take. Each further main pass adds 24,648 clocks, so the
-three passes that LMS_CFG allows take 129,498. Waiting for the start index is
+three passes that LMS_CFG allows take 129,499. Waiting for the start index is
 not counted. In continuous mode it is SWAP_LEAD / 2 clocks.
 
 Registers

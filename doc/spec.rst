@@ -437,6 +437,14 @@ the push is checked against, and one at the verdict edge leaves the verdict
 alone. SYNC is not subject to the order of precedence above, since the
 check ends before the other tests decide.
 
+The engine learns of a sync that moves the count at edge s from
+``in_ev_sync_moved`` in the clock after s, and withdraws its push from there.
+An engine push whose verdict edge is s therefore keeps an accepted verdict,
+its entry joins the queue and the engine arms its capture in the clock after
+s. The engine then sees the sync in the clock of that arm pulse, so it
+disarms the capture, flushes its entry and pushes the swap again. The sync
+rule would drop that entry in any case.
+
 Flushes
 ~~~~~~~
 
