@@ -283,7 +283,7 @@ adp_sync_push a continuous run with a train of 180 syncs that move the count,   
               with the engine's entry queued (each counted from tb_adp_probe, and
               each required), no abandoned entry fires, no push is rejected, no
               halt, the swap pushed after the train fires, and the next block is
-              written and pushed; a known failure, see Known failures
+              written and pushed
 adp_peak      a single block whose observation is full-scale noise unrelated to    R4
               the downlink: rejected with PEAK (counter, last reason,
               BLK_REJECTED), PWR above the floor, no POWER or GAIN rejection,
@@ -500,27 +500,19 @@ target, and a run of it that passes is listed as well.
 Known failures
 --------------
 
-No test is listed in ``TB_KNOWN_FAIL`` now. ``adp_revert`` was, because
-tmo_swq started the check of an engine push in the clock of its request,
-against the count one beat before the accept edge, and gave the revert entry
-the index C + 64 where the specification gives C + 66. The check now starts
-in the clock after the accept edge, and the test passes in both simulators.
+Only ``adp_reason`` is listed in ``TB_KNOWN_FAIL`` now. ``adp_revert`` was,
+because tmo_swq started the check of an engine push in the clock of its
+request, against the count one beat before the accept edge, and gave the
+revert entry the index C + 64 where the specification gives C + 66. The check
+now starts in the clock after the accept edge, and the test passes in both
+simulators.
 
-``adp_sync_push`` fails in both simulators on the clocks of the engine's
-push, which we take to come from the same early check. With the push request
-rising in the clock that ends at edge r, the specification gives the verdict
-at r + 3, and the model follows it. The design drops the request after
-r + 2 and pulses the capture arm in the clock that ends at r + 3. A sync
-that moves the count at r + 2 is then in the check, so the push is cancelled
-and nothing is armed, but the design arms. A sync at r + 3 falls on the
-verdict edge and wins over the verdict, but in the design it meets a capture
-armed a clock before, which rejects the block with SYNC. With seed 1 the
-model does not expect 24 arm pulses (the syncs 8 and 9 clocks apart), and
-REJ_SYNC reads 90 against the model's 78. Every other check passes: no
-abandoned entry fires, no push is rejected, nothing halts, the swap pushed
-after the train fires, the second block is pushed, and both banks equal the
-model's. That the early check explains both differences is our reasoning,
-since no RTL with a later check was run against this test.
+``adp_sync_push`` was listed too. The model let a sync that moves the count
+at the verdict edge of an engine push cancel an accepted verdict, and so
+expected no arm pulse. The specification leaves that verdict alone, and the
+engine sees the sync in the clock of its arm pulse, then disarms and pushes
+again, which is what the design does. The model now follows the design, and
+the test passes in both simulators.
 
 ``adp_reason`` fails in both simulators on the last rejection reason of
 ADP_STATUS. After a block rejected with POWER, the design clears bits 15:12

@@ -32,12 +32,9 @@ TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
 # Tests that fail on a fault the RTL owner has been given. Their runs are
 # reported as known failures and do not fail test_tb; one that passes is
 # reported too, so that it can leave the list.
-# adp_sync_push: the engine push check starts a clock early, as in adp_revert,
-# so its verdict and the capture arm come a clock before the model's, and
-# syncs in the request's third and fourth clocks meet an armed capture
 # adp_reason: an accepted start clears the last rejection reason of
 # ADP_STATUS, which the model keeps
-TB_KNOWN_FAIL := adp_sync_push adp_reason
+TB_KNOWN_FAIL := adp_reason
 TB_SEED := 1
 TB_SEED_random := 11
 TB_SEED_rand_init := 5
