@@ -305,7 +305,7 @@ model was run in a closed loop before any RTL of the engine existed.
      - high
      - The engine drops its request on the sync and pushes again.
      - test_unit_lms, adp_sync_push (``make test_tb``: syncs in the clocks
-       of the push request, a known failure)
+       of the push request)
    * - A4
      - A sync between an accepted engine push and the arm of the next
        capture drops the entry unseen, and the engine captures on the wrong
@@ -313,7 +313,7 @@ model was run in a closed loop before any RTL of the engine existed.
      - high
      - The engine watches for a sync until the capture is armed.
      - test_unit_lms, adp_sync_push (``make test_tb``: syncs between the
-       verdict and the arm, a known failure)
+       verdict and the arm)
    * - A5
      - A restoring divider with one quotient bit a clock needs a 49-bit
        subtract in one stage.
