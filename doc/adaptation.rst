@@ -555,8 +555,10 @@ and for the cross terms of lag j and order k' (k' = 1 to 3)::
 
     dc(35 + 4(k'-1) + j) = sum for k = k' .. 3 of rnd_s( Wt^c_kk' * a(35 + 4(k-1) + j), 22 + g^c_k )
 
-The shift ``22 + g_k`` (TMO_ADP_WB_SHR) is at least 9. Each rounded product
-fits S55 and the sum is exact in S57 (TMO_ADP_WB_DC_W). With ``c`` the
+The product ``Wt_kj * a`` is S64, because the corner ``(-2^23) * (-2^39) =
++2^62`` needs the 64th bit. The shift ``22 + g_k`` (TMO_ADP_WB_SHR) is at
+least 9, so each rounded product fits S55 (the same corner gives ``+2^53``)
+and the sum of at most seven is exact in S57 (TMO_ADP_WB_DC_W). With ``c`` the
 coefficient of the block's bank (the bank tag of sample S) and ``L =
 max(LEAK_SHIFT, 7)``::
 
@@ -577,7 +579,7 @@ Pass      18-bit operand               Weight
 2         ``a[39:34]``, sign-extended  2^34
 ========= ============================ ==========
 
-The three partial products are S42 and their weighted sum is the exact S63
+The three partial products are S42 and their weighted sum is the exact S64
 product. Joining them, adding the rounding constant and accumulating over k
 are adds wider than 32 bits, so each is split at bit 32 into two stages with
 the carry registered between them. The variable
