@@ -107,7 +107,7 @@ ADAPT_BLOCKS ?= 20
 ADAPT_CASES  := adapt_1c adapt_4c
 DELAY_CASES  := delay_1c delay_4c
 
-.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop longrun longrun-steady longrun-rtl
+.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop longrun longrun-steady longrun-rtl longrun-ideal
 
 # About a minute each on the RTL, both carrier layouts side by side. The two
 # share one Verilator build, so the test run takes them in one make, one
@@ -184,3 +184,12 @@ longrun-steady: $(LOOP_BUILD)/model/tmo_loop $(LONGRUN_STEADY_CASES:%=$(LOOP_BUI
 longrun-rtl: $(LOOP_BUILD)/rtl/tmo_loop $(LONGRUN_RTL_CASES:%=$(LOOP_BUILD)/%.s16)
 	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/rtl/tmo_loop --dut rtl \
 	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 10 $(LONGRUN_FLAGS) $(LOOP_FLAGS) $(LONGRUN_RTL_CASES)
+
+# The least-squares predistorter of the same basis on the drifting amplifier,
+# plain and with three ridges, beside the coefficients of the last make
+# longrun. A few minutes for the two cases.
+longrun-ideal: $(LONGRUN_CASES:%=$(LOOP_BUILD)/%.s16)
+	@for name in $(LONGRUN_CASES); do \
+	  python3 $(HARNESS_SRC)/ideal_dpd.py --case $(CASE_SRC)/$$name.case --input $(LOOP_BUILD)/$$name.s16 \
+	    --rundir $(LOOP_BUILD)/$$name-model || exit 1; \
+	done
