@@ -909,36 +909,94 @@ never halted.
 Figure                           1 carrier    4 carriers   1 carrier    4 carriers
                                  drift        drift        no drift     no drift
 ================================ ============ ============ ============ ============
-Worst NMSE, blocks 21 to 500     -51.98 dB    -48.76 dB    -52.07 dB    -49.16 dB
-Smallest ACPR gain               24.78 dB     25.25 dB     24.78 dB     25.25 dB
-COEF_NORM at block 250           7.02         6.84         5.05         4.67
-COEF_NORM at block 500           8.62         9.02         4.65         4.49
-Largest COEF_NORM                10.02        9.56         9.65         9.23
-Slope over blocks 251 to 500     +0.80        +0.86        -0.04        -0.17
-(per 100 blocks, standard error) (0.03)       (0.03)       (0.02)       (0.02)
-Largest coefficient component    1.788        1.971        1.675        1.721
+Worst NMSE, blocks 21 to 500     -51.71 dB    -48.76 dB    -51.88 dB    -49.15 dB
+Smallest ACPR gain               24.69 dB     25.51 dB     24.80 dB     25.59 dB
+COEF_NORM at block 250           7.07         6.87         5.12         4.75
+COEF_NORM at block 500           9.27         9.08         5.19         4.52
+Largest COEF_NORM                9.72         10.22        9.38         9.76
+Slope over blocks 251 to 500     +0.68        +0.88        -0.13        -0.17
+(per 100 blocks, standard error) (0.02)       (0.02)       (0.01)       (0.01)
+Largest coefficient component    1.782        1.974        1.659        1.827
 Trend criterion                  missed       missed       met          met
 ================================ ============ ============ ============ ============
 
 The drift columns come from ``make longrun`` and the others from ``make
 longrun-steady``, which runs the same cases without the amplifier drift. Both
-targets hold in every block, with at least 8.7 dB to spare in NMSE and 9.7 dB
+targets hold in every block, with at least 8.7 dB to spare in NMSE and 9.6 dB
 in ACPR. The 2 dB step of the observation gain came between two captures, so
 the next block simply measured the new loop gain.
 
 The norm does not settle while the amplifier drifts, so those runs miss the
-trend criterion. Without the drift the norm falls over the second half, and
-we take the rise to come from the amplifier, not from the engine. As the knee
-falls the compression grows. The norm is dominated by orders 2 and 3, whose
-squared norms grew by 16% and 25% (one carrier) from block 250 to 500. By our
-estimate a knee 0.25 dB lower alone asks 12% and 19% more of terms that
-scale with the inverse square and cube of the knee, and the AM/PM adds to
-that.
+trend criterion. The largest component of the four-carrier run with drift
+reaches 1.974, within 1.3% of the S18 limit of 2. A further drift in the same
+direction would saturate it and set C_SAT, so on this amplifier the headroom
+of the coefficients, not NORM_BOUND, is the first limit of continuous
+adaptation.
 
-The largest component of the four-carrier run with drift reaches 1.971,
-within 1.5% of the S18 limit of 2. A further drift in the same direction
-would saturate it and set C_SAT, so on this amplifier the headroom of the
-coefficients, not NORM_BOUND, is the first limit of continuous adaptation.
+Norm under drift
+~~~~~~~~~~~~~~~~
+
+To separate the engine's part of the rise from the amplifier's, ``make
+longrun-ideal`` solves for the predistorter of the same basis in double
+precision, on the long run's amplifier as it stands at blocks 20, 250, 375
+and 500. It takes 16,384 samples of the case's input, aligns the amplifier
+output by a fitted fractional delay and complex gain, and repeats the
+direct-learning solve until the error is orthogonal to the basis. The
+observation noise is left out. The same solve is repeated with a ridge on the
+coefficients of 10^-4, 10^-3 and 10^-2 of the mean basis power, which gives
+the smallest coefficients for a given error. The engine's coefficients are
+those of ``make longrun``.
+
+============================== ================== ================== ==============
+Squared norm, block 250 to 500 1 carrier          4 carriers         NMSE at 500
+============================== ================== ================== ==============
+Least squares                  222.7 to 435.0     912.1 to 1,497.2   -72.9, -49.0 dB
+Ridge 10^-4                    0.292 to 0.365     0.344 to 0.429     -57.5, -48.4 dB
+Ridge 10^-3                    0.202 to 0.246     0.285 to 0.344     -52.1, -47.8 dB
+Ridge 10^-2                    0.100 to 0.122     0.187 to 0.227     -42.4, -41.4 dB
+Engine                         7.07 to 9.27       6.87 to 9.08       -51.7, -48.8 dB
+============================== ================== ================== ==============
+
+The engine's NMSE is the worst over blocks 21 to 500, one carrier first.
+The plain least-squares predistorter grows by 95% (one carrier) and 64% (four)
+over the second half. Its size lies in the nearly collinear orders 3 to 6,
+where the last few dB of NMSE cost large coefficients of opposite sign, and
+those grow fastest as the knee falls. With the ridge of 10^-4 the squared
+norm is some twenty times smaller than the engine's at an NMSE close to the
+engine's. With every ridge, though, the squared norm grows by 21% to 25% from
+block 250 to block 500 while the NMSE gets worse by 0.7 to 1.4 dB, so the
+smallest norm that holds a given NMSE grows by more than that. In that sense
+the rise is the amplifier's, and a predistorter of this basis that tracks the
+drift must grow with it.
+
+The engine's own part is its excess over the ridge solutions. Against the
+ridge of 10^-4 it sits in orders 2 and 3, with +3.24 and +3.05 at block 250
+and +4.03 and +4.13 at block 500 for one carrier (+3.22 and +3.09, then +4.27
+and +3.95, for four). The engine's squared norm grows by 31% and 32% over the
+second half, faster than the ridge solutions. A split of the engine's
+coefficients into whitened orders, outside the make targets, puts the excess
+in the whitened orders 3 to 5. These are slow
+directions whose terms largely cancel, and the engine follows a fixed fraction
+of the growing least-squares solution along them.
+
+We tried a second change, in the bit-true model only. It put a lower limit H
+on the normalization of the whitened orders, ``g_k = max(q_k - 18 +
+max((d_k + 1) >>> 1, H), -13)``, so that an order whose pivot ``D_k`` is below
+``2^(2H)`` keeps less than unit power and therefore a smaller effective step,
+and the leakage holds its slow directions nearer zero. It lowered the norm,
+its slope and the largest component, and every other long-run target held.
+With H = -4 the one-carrier run gave COEF_NORM 3.32 at block 250 and 3.63 at
+block 500, a slope of +0.20 (0.01) per 100 blocks and a largest component of
+1.04, and the four-carrier run 3.43 and 4.19, +0.49 (0.02) and 1.47. With
+H = -3 the figures were 2.34 and 2.77, +0.17 (0.01) and 0.98 for one carrier,
+and 3.73 and 5.06, +0.64 (0.01) and 1.69 for four. The norm still rose by 9%
+to 36%, as the ridge solutions do, so the trend criterion was missed and the
+change is not part of the design. These runs used ``make longrun``'s cases on
+a copy of the model with the limit added.
+
+Since the smallest norm for a given NMSE rises on this drift, we do not expect
+a change of the step, the leakage or the whitening to meet the trend
+criterion on it. The criterion is missed and listed as a known issue.
 
 Clocks per block
 ----------------
