@@ -941,7 +941,10 @@ longrun-ideal`` solves for the predistorter of the same basis in double
 precision, on the long run's amplifier as it stands at blocks 20, 250, 375
 and 500. It takes 16,384 samples of the case's input, aligns the amplifier
 output by a fitted fractional delay and complex gain, and repeats the
-direct-learning solve until the error is orthogonal to the basis. The
+direct-learning solve six times from zero coefficients. The ridge solutions
+have settled by then (twelve solves change the one-carrier norm at block 500
+from 0.365 to 0.366), but the plain solve has not (434.98 after six, 624.90
+after twelve), so its figures only show its size and direction. The
 observation noise is left out. The same solve is repeated with a ridge on the
 coefficients of 10^-4, 10^-3 and 10^-2 of the mean basis power, which gives
 the smallest coefficients for a given error. The engine's coefficients are
@@ -958,8 +961,8 @@ Engine                         7.07 to 9.27       6.87 to 9.08       -51.7, -48.
 ============================== ================== ================== ==============
 
 The engine's NMSE is the worst over blocks 21 to 500, one carrier first.
-The plain least-squares predistorter grows by 95% (one carrier) and 64% (four)
-over the second half. Its size lies in the nearly collinear orders 3 to 6,
+After six solves the plain least-squares predistorter grows by 95% (one
+carrier) and 64% (four) over the second half. Its size lies in the nearly collinear orders 3 to 6,
 where the last few dB of NMSE cost large coefficients of opposite sign, and
 those grow fastest as the knee falls. With the ridge of 10^-4 the squared
 norm is some twenty times smaller than the engine's at an NMSE close to the

@@ -85,9 +85,9 @@ def order_groups(cross):
 # LEAST SQUARES
 # The amplifier output is aligned by a fractional delay and a complex gain,
 # both fitted, and the error x - y / G is solved for on the basis, as the
-# engine's direct learning does. The iteration converges on the coefficients
-# whose error is orthogonal to the basis (ridge 0), or on the Tikhonov
-# solution with the ridge given as a fraction of the mean basis power.
+# engine's direct learning does. The iterations approach the coefficients
+# whose error is orthogonal to the basis (ridge 0), or the Tikhonov solution
+# with the ridge given as a fraction of the mean basis power.
 def aligned_error(x, y):
     n = len(y)
     spectrum = np.fft.fft(y)
