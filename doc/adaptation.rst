@@ -928,9 +928,12 @@ the next block simply measured the new loop gain.
 
 The norm does not settle while the amplifier drifts, so those runs miss the
 trend criterion. The largest component of the four-carrier run with drift
-reaches 1.974, within 1.3% of the S18 limit of 2. A further drift in the same
-direction would saturate it and set C_SAT, so on this amplifier the headroom
-of the coefficients, not NORM_BOUND, is the first limit of continuous
+reaches 1.974, within 1.3% of the S18 limit of 2. The 100-block run of ``make
+longrun-rtl``, whose drift is five times faster per block, shows what follows.
+One component of its four-carrier case saturates at 2 from block 55 on and
+sets C_SAT, and blocks 93, 99 and 100 miss both targets (worst NMSE
+-36.71 dB, smallest ACPR gain 11.96 dB). On this amplifier the headroom of
+the coefficients, not NORM_BOUND, is therefore the first limit of continuous
 adaptation.
 
 Norm under drift
@@ -992,10 +995,14 @@ With H = -4 the one-carrier run gave COEF_NORM 3.32 at block 250 and 3.63 at
 block 500, a slope of +0.20 (0.01) per 100 blocks and a largest component of
 1.04, and the four-carrier run 3.43 and 4.19, +0.49 (0.02) and 1.47. With
 H = -3 the figures were 2.34 and 2.77, +0.17 (0.01) and 0.98 for one carrier,
-and 3.73 and 5.06, +0.64 (0.01) and 1.69 for four. The norm still rose by 9%
-to 36%, as the ridge solutions do, so the trend criterion was missed and the
-change is not part of the design. These runs used ``make longrun``'s cases on
-a copy of the model with the limit added.
+and 3.73 and 5.06, +0.64 (0.01) and 1.69 for four. On the 100-block cases of
+``make longrun-rtl`` with H = -4 no component saturated (largest 1.29 and
+1.76), every block from 21 on met both targets (worst NMSE -49.43 dB and
+-47.67 dB), and the slopes were +1.65 (0.25) and +2.72 (0.12). The norm still
+rose by 9% to 36% over the second half of the long runs, as the ridge
+solutions do, so the trend criterion was missed and the change is not part
+of the design. These runs used the make targets' cases on a copy of the model
+with the limit added.
 
 Since the smallest norm for a given NMSE rises on this drift, we do not expect
 a change of the step, the leakage or the whitening to meet the trend
