@@ -46,7 +46,7 @@ gls-netlist: $(GLS_NETLIST)
 	@if [ "$(words $(GLS_CELLS))" != "$(words $(GLS_CELL_GROUPS))" ]; then \
 	  echo "gls: expected $(words $(GLS_CELL_GROUPS)) cell model files in" \
 	    "$(PLATFORM_DIR)/verilog/stdcell, found $(words $(GLS_CELLS))"; exit 1; fi
-	@echo "gls: netlist $(GLS_NETLIST), $$(sed -n -E 's/^cells +//p' \
+	@echo "gls: netlist $(GLS_NETLIST), $$(awk '$$1 == "cells" { print $$2; exit }' \
 	  $(dir $(GLS_NETLIST))summary.txt) cells"
 
 # ONE RUN
