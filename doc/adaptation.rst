@@ -479,20 +479,36 @@ The inverse ``W = L^-1`` is formed without division::
 The transform that is applied per sample is, for j <= k::
 
     Wt_kj = sat_S24( rnd_s(W_kj, 24 - q_k + q_j) )      16 fractional bits
-    g_k   = max( q_k - 18 + ((d_k + 1) >>> 1), -13 )
+    h_k   = max( (d_k + 1) >>> 1, H )                    H = -4
+    g_k   = max( q_k - 18 + h_k, -13 )                   S6
 
 where ``d_k`` is the position of the leading one of ``D_k`` relative to its
-binary point (``D_k`` lies in ``[2^d_k, 2^(d_k+1))``). A saturated
-``Wt_kj`` rejects the block with WHITEN. The whitened basis of one sample is::
+binary point (``D_k`` lies in ``[2^d_k, 2^(d_k+1))``, so ``d_k`` runs from
+-40 to 7 and ``(d_k + 1) >>> 1`` from -20 to 4). A saturated ``Wt_kj``
+rejects the block with WHITEN. The whitened basis of one sample is::
 
     v_k = sat_S18( rnd_s(sum for j = 0..k of Wt_kj * b_j, 16 + g_k) )
 
 for I and Q separately, with ``b_j`` the tap-0 basis of order j. Its mean
-power is about 2^24 per sample for every order, so a power-of-two step means
-the same thing in every order. The lower limit on ``g_k`` keeps the weakest
-orders from being amplified into noise. The cross terms use ``Wt^c`` and
-``g^c`` of the 3 x 3 matrix on the cross basis of each lag, orders 1 to 3.
-A saturated ``v`` sets the V_SAT flag of the block.
+power is about 2^24 per sample for every order whose pivot ``D_k`` is at
+least ``2^-9``, so a power-of-two step means the same thing in those orders.
+
+The limit H (TMO_ADP_G_HALF_MIN) acts on orders with ``D_k`` below ``2^-9``
+(``d_k <= -10``). Such an order keeps a mean power of about ``D_k * 2^8``
+times 2^24, less than half of it, and with it a smaller effective step.
+These are the nearly collinear directions that the drifting amplifier pulls
+on, and the leakage then holds them nearer zero (see Norm under drift). The
+lower limit of -13 on ``g_k`` keeps the weakest orders from being amplified
+into noise. Both limits apply to the aligned matrix and to the cross matrix
+alike. The cross terms use ``Wt^c`` and ``g^c`` of the 3 x 3 matrix on the
+cross basis of each lag, orders 1 to 3. A saturated ``v`` sets the V_SAT
+flag of the block.
+
+In the RTL, ``h_k`` is formed in the first clock of the g stage. It selects
+H when the leading one of ``D_k`` lies below bit 31 (``d_k <= -10``), a
+compare of six bits against a constant beside the subtraction that forms
+``d_k + 1``. The second clock holds the one add of ``g_k`` and the third
+the limit of -13.
 
 In the LMS, the aligned term ``7m + k`` uses ``v_k`` of sample n - m, kept in
 a history of the whitened vectors of samples f - 6 to f, and the cross term ``35 + 4(k-1) +
