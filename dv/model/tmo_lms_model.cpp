@@ -1,5 +1,6 @@
 #include "tmo_lms_model.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 namespace tmo {
@@ -143,7 +144,8 @@ Whitener whiten(const PairSums &m, int first, int n) {
       if (sat) fail(6);
     }
     w.dexp[k] = msb(u128(w.d[k])) - kLdlFrac;
-    const int g = w.q[k] - kGBase + int(asr128(w.dexp[k] + 1, 1));
+    const int half = std::max(int(asr128(w.dexp[k] + 1, 1)), kGHalfMin);
+    const int g = w.q[k] - kGBase + half;
     w.g[k] = g < kGMin ? kGMin : g;
   }
   return w;

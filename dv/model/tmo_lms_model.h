@@ -21,6 +21,7 @@ constexpr int kWtFrac = 16;
 constexpr int kVBits = 18;
 constexpr int kGBase = 18;
 constexpr int kGMin = -13;
+constexpr int kGHalfMin = -4;  // lower limit H on (d_k + 1) >>> 1
 
 // LMS AND WRITE-BACK
 constexpr int kABits = 40;

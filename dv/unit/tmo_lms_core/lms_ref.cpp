@@ -135,6 +135,9 @@ std::vector<SampleBasis> stream_basis(const Block &blk) {
   return out;
 }
 
+// orders whose g took the lower limit H, over the run
+int g_half_limited = 0;
+
 int pair_index(int j, int k) { return j <= k ? k * (k + 1) / 2 + j : j * (j + 1) / 2 + k; }
 
 int step_of_term(const Block &blk, int i) {
@@ -190,7 +193,9 @@ bool factor(const Expect &ex, int base, int n, Matrix &mx) {
       mx.wt[k][j] = int64_t(v);
     }
     const int dk = lead(mx.d[k]) - 40;
-    const int g = ex.q[base + k] - 18 + ((dk + 1) >> 1);
+    const int half = ((dk + 1) >> 1) < -4 ? -4 : ((dk + 1) >> 1);
+    if (half != ((dk + 1) >> 1)) ++g_half_limited;
+    const int g = ex.q[base + k] - 18 + half;
     mx.g[k] = g < -13 ? -13 : g;
   }
   return true;
@@ -623,6 +628,8 @@ void make_stimulus(Block &blk, int seed, int kind, double level_db) {
 
 // DPI-C ENTRY POINTS
 extern "C" {
+
+int lms_ref_half_limited() { return g_half_limited; }
 
 // kind: 0 Gaussian, 1 filtered Gaussian, 2 multi-tone, 3 single tone, 4 zero input
 int lms_ref_block(int seed, int kind, int level_cdb, int cross, int shift, long long step, int passes,

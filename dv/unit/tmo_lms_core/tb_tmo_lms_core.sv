@@ -33,6 +33,7 @@ module tb_tmo_lms_core;
   import "DPI-C" function real lms_ref_dc_rel_err_clip();
   import "DPI-C" function real lms_ref_a_rel_err();
   import "DPI-C" function real lms_ref_effect_rel_err();
+  import "DPI-C" function int lms_ref_half_limited();
 
   localparam int SAMPLES = 3076;
   localparam int TERMS = CROSS_EN ? 47 : 35;
@@ -680,6 +681,10 @@ module tb_tmo_lms_core;
     run_block("after aborts", seed + 4, K_GAUSS, -1600, SHIFT_PROTO, STEP_PROTO, 1, 10);
 
     timed_block("timing", seed + 5, K_GAUSS, 1);
+
+    // The lower limit H on the whitening must have been taken by some order.
+    $display("orders at the whitening limit H: %0d", lms_ref_half_limited());
+    check(lms_ref_half_limited() > 0, "an order took the whitening limit H");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
