@@ -427,10 +427,14 @@ module tmo_lms_ldl #(
 
   assign wt_bad = wt_go_t2 & wt_ovf_t2;
 
-  wire       unused_shift = ^{w_below[V_W:1], w_shifted[V_W:WT_W]};
+  wire unused_shift = ^{w_below[V_W:1], w_shifted[V_W:WT_W]};
 
-  // g = max(q - 18 + ((d + 1) >>> 1), -13), d = lead(D) - 40
-  reg  [5:0] d_lead;
+  // g = max(q - 18 + max((d + 1) >>> 1, H), -13), d = lead(D) - 40
+  localparam integer D_LEAD_FLOOR = FRAC + 2 * TMO_ADP_G_HALF_MIN - 1;  // H below this lead(D)
+  localparam [5:0] LEAD_FLOOR = D_LEAD_FLOOR[5:0];
+  localparam [5:0] HALF_FLOOR = TMO_ADP_G_HALF_MIN[5:0];
+
+  reg [5:0] d_lead;
 
   always @* begin
     d_lead = 6'd0;
@@ -463,7 +467,7 @@ module tmo_lms_ldl #(
   end
 
   always @(posedge clk) begin
-    g_half_g1 <= d_above[6:1];
+    g_half_g1 <= (d_lead < LEAD_FLOOR) ? HALF_FLOOR : d_above[6:1];
     g_q_g1    <= q_val_rd[op_oi*Q_W+:Q_W];
     g_idx_g1  <= d_row;
     g_sum_g2  <= {2'b00, g_q_g1} - 7'd18 + {g_half_g1[5], g_half_g1};

@@ -78,6 +78,7 @@ localparam integer TMO_ADP_WT_FRAC       = 16;
 localparam integer TMO_ADP_V_W           = 18;
 localparam integer TMO_ADP_G_BASE        = 18;
 localparam integer TMO_ADP_G_MIN         = -13;
+localparam integer TMO_ADP_G_HALF_MIN    = -4;    // lower limit H on (d_k + 1) >>> 1
 localparam integer TMO_ADP_X_EXP0        = 2;     // b_0 = x << 2
 
 // LMS
