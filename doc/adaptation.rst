@@ -942,44 +942,55 @@ block, and the leakage bounds such a change only at ``2^L`` times its size.
 The double-precision prototype has no such floor and showed norms of 6.1 and
 4.7 at the same point. With the change formed from the whole state the same
 run ends at 8.0 and 5.8, with NMSE of -53.5 dB and -49.4 dB and ACPR 26.8 dB
-and 25.5 dB better after block 20.
+and 25.5 dB better after block 20. With the limit H of the whitening added,
+``make adapt`` ends at 2.27 and 3.51, with NMSE of -50.66 dB and -48.92 dB
+and ACPR 24.97 dB and 24.93 dB better after block 20, and both targets are
+first met in block 2.
 
 The long runs below start from zero coefficients with the default settings
 and take 500 blocks each. NMSE and the ACPR gain are the worst over blocks 21
 to 500, and the ACPR gain is taken against the same window without
-predistortion. No block was rejected, no candidate saturated and the engine
-never halted.
+predistortion. No block was rejected, no coefficient saturated and the
+engine never halted.
 
 ================================ ============ ============ ============ ============
 Figure                           1 carrier    4 carriers   1 carrier    4 carriers
                                  drift        drift        no drift     no drift
 ================================ ============ ============ ============ ============
-Worst NMSE, blocks 21 to 500     -51.71 dB    -48.76 dB    -51.88 dB    -49.15 dB
-Smallest ACPR gain               24.69 dB     25.51 dB     24.80 dB     25.59 dB
-COEF_NORM at block 250           7.07         6.87         5.12         4.75
-COEF_NORM at block 500           9.27         9.08         5.19         4.52
-Largest COEF_NORM                9.72         10.22        9.38         9.76
-Slope over blocks 251 to 500     +0.68        +0.88        -0.13        -0.17
-(per 100 blocks, standard error) (0.02)       (0.02)       (0.01)       (0.01)
-Largest coefficient component    1.782        1.974        1.659        1.827
+Worst NMSE, blocks 21 to 500     -49.38 dB    -47.75 dB    -50.95 dB    -48.68 dB
+Smallest ACPR gain               22.81 dB     24.25 dB     23.16 dB     24.51 dB
+COEF_NORM at block 250           3.32         3.43         2.64         2.52
+COEF_NORM at block 500           3.63         4.19         2.31         2.28
+Largest COEF_NORM                3.77         4.78         3.61         3.89
+Slope over blocks 251 to 500     +0.20        +0.49        -0.08        -0.03
+(per 100 blocks, standard error) (0.01)       (0.02)       (0.01)       (0.01)
+Largest coefficient component    1.037        1.473        0.935        1.407
 Trend criterion                  missed       missed       met          met
 ================================ ============ ============ ============ ============
 
 The drift columns come from ``make longrun`` and the others from ``make
 longrun-steady``, which runs the same cases without the amplifier drift. Both
-targets hold in every block, with at least 8.7 dB to spare in NMSE and 9.6 dB
-in ACPR. The 2 dB step of the observation gain came between two captures, so
+targets hold in every block, with at least 7.7 dB to spare in NMSE and 7.8 dB in
+ACPR. The 2 dB step of the observation gain came between two captures, so
 the next block simply measured the new loop gain.
 
 The norm does not settle while the amplifier drifts, so those runs miss the
-trend criterion. The largest component of the four-carrier run with drift
-reaches 1.974, within 1.3% of the S18 limit of 2. The 100-block run of ``make
-longrun-rtl``, whose drift is five times faster per block, shows what follows.
-One component of its four-carrier case saturates at 2 from block 55 on and
-sets C_SAT, and blocks 93, 99 and 100 miss both targets (worst NMSE
--36.71 dB, smallest ACPR gain 11.96 dB). On this amplifier the headroom of
-the coefficients, not NORM_BOUND, is therefore the first limit of continuous
-adaptation.
+trend criterion. Before the limit H of the whitening, the same runs gave
+slopes of +0.68 and +0.88 per 100 blocks, norms of 9.27 and 9.08 at block
+500 and a largest component of 1.782 and 1.974, within 1.3% of the S18 limit
+of 2. The 100-block run of ``make longrun-rtl``, whose drift is five times
+faster per block, showed what follows from that. One component of its
+four-carrier case saturated at 2 from block 55 on and set C_SAT, and blocks
+93, 99 and 100 missed both targets (worst NMSE -36.71 dB, smallest ACPR gain
+11.96 dB). On this amplifier the headroom of the coefficients, not
+NORM_BOUND, is the first limit of continuous adaptation, and the limit H
+buys that headroom. The two 100-block cases of ``make longrun-rtl``, run
+with the limit on the model alone, saturate no component (largest 1.29 and
+1.76), meet both targets in every block from 21 on (worst NMSE -49.43 dB and
+-47.67 dB, smallest ACPR gain 22.05 dB and 24.19 dB) and give slopes of
++1.65 (0.25) and +2.72 (0.12) per 100 blocks. ``make longrun-rtl`` itself
+has not been run to its end with the limit, so the saturation stays a known
+issue until it has.
 
 Norm under drift
 ~~~~~~~~~~~~~~~~
@@ -996,7 +1007,8 @@ after twelve), so its figures only show its size and direction. The
 observation noise is left out. The same solve is repeated with a ridge on the
 coefficients of 10^-4, 10^-3 and 10^-2 of the mean basis power, which gives
 the smallest coefficients for a given error. The engine's coefficients are
-those of ``make longrun``.
+those of ``make longrun``, before and after the limit H of the whitening was
+added to the design.
 
 ============================== ================== ================== ==============
 Squared norm, block 250 to 500 1 carrier          4 carriers         NMSE at 500
@@ -1005,7 +1017,8 @@ Least squares                  222.7 to 435.0     912.1 to 1,497.2   -72.9, -49.
 Ridge 10^-4                    0.292 to 0.365     0.344 to 0.429     -57.5, -48.4 dB
 Ridge 10^-3                    0.202 to 0.246     0.285 to 0.344     -52.1, -47.8 dB
 Ridge 10^-2                    0.100 to 0.122     0.187 to 0.227     -42.4, -41.4 dB
-Engine                         7.07 to 9.27       6.87 to 9.08       -51.7, -48.8 dB
+Engine before the limit H      7.07 to 9.27       6.87 to 9.08       -51.7, -48.8 dB
+Engine with H = -4             3.32 to 3.63       3.43 to 4.19       -49.4, -47.8 dB
 ============================== ================== ================== ==============
 
 The engine's NMSE is the worst over blocks 21 to 500, one carrier first.
@@ -1020,34 +1033,30 @@ smallest norm that holds a given NMSE grows by more than that. In that sense
 the rise is the amplifier's, and a predistorter of this basis that tracks the
 drift must grow with it.
 
-The engine's own part is its excess over the ridge solutions. Against the
-ridge of 10^-4 it sits in orders 2 and 3, with +3.24 and +3.05 at block 250
-and +4.03 and +4.13 at block 500 for one carrier (+3.22 and +3.09, then +4.27
-and +3.95, for four). The engine's squared norm grows by 31% and 32% over the
+The engine's own part is its excess over the ridge solutions. Before the
+limit H, against the ridge of 10^-4, it sat in orders 2 and 3, with +3.24
+and +3.05 at block 250 and +4.03 and +4.13 at block 500 for one carrier
+(+3.22 and +3.09, then +4.27 and +3.95, for four). The engine's squared norm grew by 31% and 32% over the
 second half, faster than the ridge solutions. A split of the engine's
-coefficients into whitened orders, outside the make targets, puts the excess
-in the whitened orders 3 to 5. These are slow
-directions whose terms largely cancel, and the engine follows a fixed fraction
-of the growing least-squares solution along them.
+coefficients into whitened orders, outside the make targets, put the excess
+in the whitened orders 3 to 5. These are slow directions whose terms largely
+cancel, and the engine followed a fixed fraction of the growing
+least-squares solution along them. The order split was not repeated with the
+limit H.
 
-We tried a second change, in the bit-true model only. It put a lower limit H
-on the normalization of the whitened orders, ``g_k = max(q_k - 18 +
-max((d_k + 1) >>> 1, H), -13)``, so that an order whose pivot ``D_k`` is below
-``2^(2H)`` keeps less than unit power and therefore a smaller effective step,
-and the leakage holds its slow directions nearer zero. It lowered the norm,
-its slope and the largest component, and every other long-run target held.
-With H = -4 the one-carrier run gave COEF_NORM 3.32 at block 250 and 3.63 at
-block 500, a slope of +0.20 (0.01) per 100 blocks and a largest component of
-1.04, and the four-carrier run 3.43 and 4.19, +0.49 (0.02) and 1.47. With
-H = -3 the figures were 2.34 and 2.77, +0.17 (0.01) and 0.98 for one carrier,
-and 3.73 and 5.06, +0.64 (0.01) and 1.69 for four. On the 100-block cases of
-``make longrun-rtl`` with H = -4 no component saturated (largest 1.29 and
-1.76), every block from 21 on met both targets (worst NMSE -49.43 dB and
--47.67 dB), and the slopes were +1.65 (0.25) and +2.72 (0.12). The norm still
-rose by 9% to 36% over the second half of the long runs, as the ridge
-solutions do, so the trend criterion was missed and the change is not part
-of the design. These runs used the make targets' cases on a copy of the model
-with the limit added.
+The limit H of the whitening (see Transform) is aimed at those directions.
+An order whose pivot ``D_k`` is below ``2^-9`` keeps less than unit power and
+therefore a smaller effective step, and the leakage holds its slow
+directions nearer zero. We chose H = -4 from two values tried on a copy of
+the model with the make targets' cases. With H = -3 the long runs gave
+COEF_NORM 2.34 at block 250 and 2.77 at block 500, a slope of +0.17 (0.01)
+per 100 blocks and a largest component of 0.98 for one carrier, and 3.73 and
+5.06, +0.64 (0.01) and 1.69 for four. H = -4 gives the smaller slope and
+norm on four carriers, and its figures are those of the table under
+Continuous adaptation. The norm still rises by 9% and 22% over the second
+half, as the ridge solutions do, so the trend criterion is still missed. The
+limit buys coefficient headroom instead. The largest component falls from
+1.974 to 1.473.
 
 Since the smallest norm for a given NMSE rises on this drift, we do not expect
 a change of the step, the leakage or the whitening to meet the trend
