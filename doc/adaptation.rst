@@ -988,9 +988,11 @@ buys that headroom. The two 100-block cases of ``make longrun-rtl``, run
 with the limit on the model alone, saturate no component (largest 1.29 and
 1.76), meet both targets in every block from 21 on (worst NMSE -49.43 dB and
 -47.67 dB, smallest ACPR gain 22.05 dB and 24.19 dB) and give slopes of
-+1.65 (0.25) and +2.72 (0.12) per 100 blocks. ``make longrun-rtl`` itself
-has not been run to its end with the limit, so the saturation stays a known
-issue until it has.
++1.65 (0.25) and +2.72 (0.12) per 100 blocks. ``make longrun-rtl`` with
+the limit keeps the RTL equal to the model in every block, saturates no
+component (largest 1.095 and 1.689), meets both targets in every block from
+21 on (worst NMSE -47.69 dB and -47.80 dB, smallest ACPR gain 22.08 dB and
+23.80 dB) and gives slopes of +1.31 (0.13) and +1.38 (0.19) per 100 blocks.
 
 Norm under drift
 ~~~~~~~~~~~~~~~~
