@@ -323,21 +323,22 @@ word, and the read data holds until the next read. The runs therefore
 cannot show a read of RAM data in a clock where a real macro would no
 longer hold it.
 
-Measured by ``make gls`` on the netlist of the full build (790,539 cells,
-123,698 registers), three runs at a time, on the shared 8-core machine with
-a load of about 20 from other work:
+Measured by ``make gls`` on the netlist of the full build of this release
+(792,095 cells, 123,666 registers), three runs at a time, on the shared
+8-core machine beside a CI run:
 
 ============== ======= ====== ======= =======
 Run            Clocks  Result Seconds Peak MB
 ============== ======= ====== ======= =======
-``compile``    0       pass   21      950
-``xstart``     570     pass   26      1,095
-``xstart_rtl`` 570     pass   7       299
-``latency``    2,418   pass   82      1,497
-``random``     40,564  pass   212     1,815
+``compile``    0       pass   19      948
+``xstart``     570     pass   22      1,122
+``xstart_rtl`` 570     pass   8       292
+``latency``    2,418   pass   154     1,545
+``random``     40,564  pass   482     1,615
 ============== ======= ====== ======= =======
 
-The whole target took 233 seconds with the netlist in place. Synthesis of
+On an earlier netlist (790,539 cells) with the machine less loaded, the
+whole target took 233 seconds with the netlist in place, and random 212. Synthesis of
 a missing netlist, made by ``make gls-netlist`` into a new folder
 (``GLS_NETLIST``) with ``SYNTH_THREADS=3``, took 394 seconds and 2.8 GB at
 the same load and gave the same cell and register counts. ``make
