@@ -338,12 +338,11 @@ Run            Clocks  Result Seconds Peak MB
 ============== ======= ====== ======= =======
 
 On an earlier netlist (790,539 cells) with the machine less loaded, the
-whole target took 233 seconds with the netlist in place, and random 212. Synthesis of
-a missing netlist, made by ``make gls-netlist`` into a new folder
-(``GLS_NETLIST``) with ``SYNTH_THREADS=3``, took 394 seconds and 2.8 GB at
-the same load and gave the same cell and register counts. ``make
-gls-compile`` on its own took 7 seconds and 922 MB.
-Neither the simulator's Verilator-compatible mode nor the netlist
+whole target took 233 seconds with the netlist in place, and random 212.
+Synthesis of a missing netlist, made by ``make gls-netlist`` into a new
+folder (``GLS_NETLIST``) with ``SYNTH_THREADS=3``, took 394 seconds and
+2.8 GB and gave the same cell and register counts. ``make gls-compile`` on
+its own took 7 seconds and 922 MB. Neither the simulator's Verilator-compatible mode nor the netlist
 of the build without the adaptation side was needed. The seconds include the
 compile of the netlist and, for the top-level tests, of the C++ model.
 
