@@ -157,11 +157,18 @@ synth-unit:
 MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 3 ? cores / 2 : 1 )))
 
+# An equivalence proof has a limit of its own, three times the slowest of two
+# runs of each proof alone on one core (159 s, on a machine loaded far past
+# its cores). A proof takes one core and runs beside the tests, so a 2-core
+# machine still finishes it well inside. A proof that runs out of time or
+# gives no answer fails the run.
+MUTANT_PROOF_TIMEOUT ?= 480
+
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit is listed in MUTANT_UNITS, so none can run"; exit 1; fi
 	python3 dv/mutants/run_mutants.py --root $(TMO_ROOT) --units "$(MUTANT_UNITS)" \
-	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
+	  --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT) --jobs $(MUTANT_JOBS)
 
 check-tools:
 	@$(tmo_check_tools)

@@ -108,7 +108,8 @@ def read_waived(path):
 
 def prove_one(root, row, timeout, table, out):
     """Prove the mutant equivalent again, so that an RTL change that makes it
-    visible turns the row back into a survivor."""
+    visible turns the row back into a survivor. The proof gets timeout
+    seconds and its process a minute more for elaboration and clean-up."""
     base = root / out / row["id"]
     base.mkdir(parents=True, exist_ok=True)
     start = time.time()
@@ -164,6 +165,8 @@ def main():
     parser.add_argument("--units", default="", help="units whose mutants run")
     parser.add_argument("--ids", default="", help="run only these ids")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
+    parser.add_argument("--proof-timeout", type=int, default=480,
+                        help="wall-clock seconds per equivalence proof")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep each copy after its run")
     parser.add_argument("--out", default="build/mutants",
@@ -194,7 +197,7 @@ def main():
 
     def one(row):
         if row["id"] in equivalent:
-            return prove_one(root, row, args.timeout, args.table, args.out)
+            return prove_one(root, row, args.proof_timeout, args.table, args.out)
         return run_one(root, row, args.timeout, args.keep, args.out)
 
     # Proofs take longest, so they start first.
