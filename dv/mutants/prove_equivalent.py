@@ -204,7 +204,7 @@ def start_state(files, includes, work):
             "hide_name": 1, "type": "$initstate", "attributes": {}, "parameters": {},
             "port_directions": {"Y": "output"}, "connections": {"Y": [first]}}
         pair["cells"]["$share$start"] = {
-            "hide_name": 1, "type": "$anyconst", "attributes": {},
+            "hide_name": 1, "type": "$anyseq", "attributes": {},
             "parameters": {"WIDTH": binary(len(shared), 32)},
             "port_directions": {"Y": "output"}, "connections": {"Y": start}}
         for side, column in (("gold", 0), ("gate", 1)):
