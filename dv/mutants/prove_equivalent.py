@@ -30,6 +30,36 @@ from draw_mutants import locate, read_table  # noqa: E402
 ENGINE = "abc scorr -F 3; pdr"
 
 
+def kill_tree(pid):
+    """Kill a process and every process below it. The proof tool starts its
+    steps in sessions of their own, so a process group does not reach them.
+    The tree is stopped first, so nothing is orphaned before it is found."""
+    def below(root):
+        children = {}
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                stat = (entry / "stat").read_text()
+            except OSError:
+                continue
+            children.setdefault(int(stat.rsplit(")", 1)[1].split()[1]), []).append(
+                int(entry.name))
+        found, queue = [], [root]
+        while queue:
+            current = queue.pop()
+            found.append(current)
+            queue.extend(children.get(current, []))
+        return found
+
+    for sig in (signal.SIGSTOP, signal.SIGKILL):
+        for current in below(pid):
+            try:
+                os.kill(current, sig)
+            except ProcessLookupError:
+                pass
+
+
 def filelist(root):
     """RTL files and include folders of the design's file list."""
     listing = root / "rtl" / "tmo_dpd.f"
@@ -288,7 +318,7 @@ mutant_miter.sv
         try:
             status = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_tree(process.pid)
             process.wait()
             sys.exit("prove: %s ran out of time (%d s)" % (row["id"], args.timeout))
     verdict = {0: "equivalent", 2: "not equivalent, a trace is in %s/miter" % work}

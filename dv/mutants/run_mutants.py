@@ -31,6 +31,36 @@ WAIVED = "waived"
 WAIVER_LIMIT = 2
 
 
+def kill_tree(pid):
+    """Kill a process and every process below it. The proof tool starts its
+    steps in sessions of their own, so a process group does not reach them.
+    The tree is stopped first, so nothing is orphaned before it is found."""
+    def below(root):
+        children = {}
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                stat = (entry / "stat").read_text()
+            except OSError:
+                continue
+            children.setdefault(int(stat.rsplit(")", 1)[1].split()[1]), []).append(
+                int(entry.name))
+        found, queue = [], [root]
+        while queue:
+            current = queue.pop()
+            found.append(current)
+            queue.extend(children.get(current, []))
+        return found
+
+    for sig in (signal.SIGSTOP, signal.SIGKILL):
+        for current in below(pid):
+            try:
+                os.kill(current, sig)
+            except ProcessLookupError:
+                pass
+
+
 def run(command, log, timeout=None, cwd=None):
     """Run a command into a log in its own process group; None on time-out."""
     with open(log, "w") as handle:
@@ -40,7 +70,11 @@ def run(command, log, timeout=None, cwd=None):
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_tree(process.pid)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
             process.wait()
             return None
 
