@@ -770,13 +770,15 @@ time, so an RTL change that makes the fault visible turns the row back into a
 failure (``not-proved``). Proofs start first and have a wall-clock limit of
 their own, ``MUTANT_PROOF_TIMEOUT`` (480 s), three times the slowest one-core
 run below. A proof that runs out of it is a ``timeout`` and fails the run, as
-does one that gives no answer.
+does one that gives no answer, and every process below it is killed.
 
 Each proof was run alone on one core (``taskset``) twice, on this 8-core
 machine while its load average stood between 20 and 68. The earlier
 formulation started the copies apart from any power-up state, held the reset
 in the first clock and ran ``abc pdr`` alone. It ran out of the test limit
-once on CI.
+once on CI. At a load average near 70 the wall clock of a proof was seen at
+three times its process time, so the limit leaves less room on a machine
+that busy.
 
 ======  ==============================  =================  ======================
 Proof   Formulation                     Wall clock, s      SymbiYosys process, s
@@ -823,4 +825,8 @@ One row is waived (``dv/mutants/waived.tsv``):
   about 50 s to the proofs of m09 and m11 and is left out of the script. The
   miter then holds 7,586 flops and 283,452 AND nodes. It ran 22 minutes on
   one core without an answer (7 to build the miter, 15 in signal
-  correspondence) and was stopped, so the row is not listed as equivalent.
+  correspondence) and was stopped. A second try read the undefined constants
+  as zero and ran latch correspondence first. That merged only 9 of 7,591
+  latches, because an induction step may start where ``op_oj`` differs and
+  every register that it reaches then differs too, and pdr ran out of the
+  try's 25 minutes. The row is not listed as equivalent.
