@@ -772,8 +772,9 @@ their own, ``MUTANT_PROOF_TIMEOUT`` (480 s), three times the slowest one-core
 run below. A proof that runs out of it is a ``timeout`` and fails the run, as
 does one that gives no answer, and every process below it is killed.
 
-Each proof was run alone on one core (``taskset``) twice, on this 8-core
-machine while its load average stood between 20 and 68. The earlier
+Each proof was run alone on one core twice (``taskset -c N python3
+dv/mutants/prove_equivalent.py --id m09``), on this 8-core machine while its
+load average stood between 20 and 68. The earlier
 formulation started the copies apart from any power-up state, held the reset
 in the first clock and ran ``abc pdr`` alone. It ran out of the test limit
 once on CI. At a load average near 70 the wall clock of a proof was seen at
@@ -790,8 +791,9 @@ m11     reset state, ``scorr -F 3``     143, 159           107, 113
 ======  ==============================  =================  ======================
 
 ``make mutants MUTANT_UNITS=tmo_in MUTANT_JOBS=1``, the one-job run of a
-2-core machine, took 317 s for the seven rows of ``tmo_in`` on the same
-loaded machine, with the proofs of m09 and m11 first (154 and 139 s). A
+2-core machine, took 317 s and 263 s in two runs for the seven rows of
+``tmo_in`` on the same loaded machine, with the proofs of m09 and m11 first
+(154 and 139 s, then 127 and 118 s). A
 planted fault that is visible (m05, a dropped reset of ``chk_valid_c2``) was
 run through the same proof as a check of the formulation and failed with a
 trace in 328 s, since signal correspondence takes longer when its candidates
