@@ -23,6 +23,7 @@ TB_TESTS += adp_err_first adp_revert adp_norm adp_abort adp_fire_edge adp_gain_w
   adp_restart adp_reset
 TB_TESTS += reset_sat adp_sync_push adp_peak adp_arm_sync adp_passes adp_reason \
   adp_rev_sync
+TB_TESTS += adp_sync_end adp_vsat adp_csat adp_gain_q47
 TB_TESTS_REDUCED := regs latency random
 # Without cross terms the engine writes 35 terms and the cross-term banks are
 # not built, so full blocks and the reset of saturating traffic run there too

@@ -140,6 +140,7 @@ package tb_pkg;
   `include "tb_tests_adp.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_review2.svh"
   `include "tb_tests_path.svh"
   `include "tb_env.svh"
 

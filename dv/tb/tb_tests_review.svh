@@ -614,6 +614,6 @@ function automatic tb_test tb_make_review_test(string name, tb_env env);
       adp_rev_sync = new(env);
       return adp_rev_sync;
     end
-    default: return null;
+    default: return tb_make_review2_test(name, env);
   endcase
 endfunction
