@@ -347,7 +347,10 @@ model was run in a closed loop before any RTL of the engine existed.
      - The gain estimate's Q can reach 2^47 and wrap in 47 bits.
      - low
      - Q is U48.
-     - test_adp_model (a case with Q = 2^47)
+     - test_adp_model (a case with Q = 2^47), adp_gain_q47 (``make
+       test_tb``: a block whose Q is exactly 2^47, with COARSE_LAG, DELAY,
+       PWR, GINV_RE and GINV_IM checked against the specification's
+       arithmetic and every result against the model)
    * - A11
      - The rejection counters were typed RC.
      - low
@@ -365,7 +368,10 @@ model was run in a closed loop before any RTL of the engine existed.
        carry S + 4094 to S + 4097 of lane-0 and lane-1 blocks, at S + 4100,
        and in the clocks of the last observation beat and of the done
        decision), with the assertions a_sync_ends and a_sync_reason of
-       ``tmo_cap_chk`` in that testbench
+       ``tmo_cap_chk`` in that testbench, adp_sync_end (``make test_tb``:
+       syncs on the beats that carry S + 4094 to S + 4097 of lane-0 and
+       lane-1 starts, SYNC up to the beat of S + 4095 and a written block
+       after it)
    * - A13
      - CAP_ERROR and a SYNC rejection can both fire for one start.
      - low

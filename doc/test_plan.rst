@@ -314,6 +314,26 @@ adp_passes    a single block with three main passes (LMS_CFG 0x703): both banks,
 adp_reason    the last rejection reason (POWER) reads back after the rejection and   --
               is cleared by the next accepted start, while that run is armed,
               after its abort and after a start that ends with CAP_ERROR
+adp_sync_end  single-block starts on lane 0 and lane 1, each with one sync that     A12, R2
+              moves the count on the beat that carries S + 4094, S + 4095,
+              S + 4096 or S + 4097: SYNC (counter, last reason, BLK_REJECTED,
+              banks unchanged) for every beat up to the one that carries
+              S + 4095, which on a lane-1 start also carries S + 4096, and on
+              the next beat a block written, with its results and banks
+              compared with the model
+adp_vsat      a single block of beats spread around zero at about a tenth of       --
+              full scale, with one beat of I = 32767 and Q = 0 in the window:
+              V_SAT set, the block written and compared with the model
+adp_csat      a single block on a bank whose coefficients all sit at the S18       --
+              limits with alternating signs, with LEAK_SHIFT 31 and NORM_BOUND
+              at its maximum: C_SAT set, the saturated candidate written and
+              compared with the model
+adp_gain_q47  a constant observation of -16384 (1 + j) against a window whose      A10
+              sum is exactly 2^23, so that Q = 2^47: COARSE_LAG -256, DELAY
+              -255.5 samples, PWR, GINV_RE and GINV_IM checked against the
+              specification's arithmetic, and the block written and compared
+              with the model (PEAK_FRAC 8, ERR_BOUND and NORM_BOUND at their
+              maximum)
 rand_init     the random test for 8,000 clocks, started from a random state        --
               of ``tmo_dpd``
 ============= ==================================================================== ==========
@@ -326,7 +346,10 @@ the observation beat valid in every clock, so that only the fault they place
 can reject the block. The tests whose blocks reach the LMS drive Gaussian-like
 samples with SHIFT 0xB98542, take the observation from the loop above, and
 set REFINE 0, one main pass, CAP_LEAD 64 and SWAP_LEAD 128 unless the row
-says otherwise, so that a block takes about 76,000 clocks.
+says otherwise, so that a block takes about 76,000 clocks. ``adp_vsat`` and
+``adp_gain_q47`` choose the sample of every beat instead, so both lanes of a
+beat carry the same sample, and ``adp_gain_q47`` holds the observation at a
+constant in place of the loop.
 
 Checkers
 --------
@@ -749,9 +772,25 @@ Not proved:
 Not covered here
 ----------------
 
-* Of the adaptation side, the LOCK and PUSH halts, a rejected revert
-  (REV_FAIL) and the V_SAT and C_SAT flags are not tested at the top. A
-  block that reaches the LMS is checked bit for bit where the model and the
+* Of the adaptation side, the LOCK and PUSH halts and a rejected revert
+  (REV_FAIL) are not tested at the top, because the ports cannot bring them
+  about within the specification. A start is accepted only with the queue
+  empty, no host push in check and no bank draining, and while the engine
+  is busy the host can neither push nor write a coefficient, so every entry
+  of a run is the engine's own. After a written block the engine arms the
+  next capture at the index of its swap, so that swap fires on the start
+  beat, or a sync that moves the count drops it and the engine pushes it
+  again before it arms. When the engine writes back, the queue is therefore
+  empty and no push is in check, and the bank it writes has not been active
+  since the start beat of the block, more than 2,048 clocks before, so the
+  bank is not locked. When it pushes, the queue is empty and the index lies
+  at least 120 samples ahead of the count, so no test of the queue can
+  refuse it, and a sync cancels it without a verdict. A revert is pushed
+  only on an ERROR halt, after the capture of a block, with the queue
+  empty, and only a queue that is not empty refuses a revert. The three
+  outcomes are driven through the ports of ``tmo_lms`` in its unit
+  testbench (test_unit_lms).
+* A block that reaches the LMS is checked bit for bit where the model and the
   design meet: output samples, coefficient reads, and the window and STATUS
   once the engine and the model are both idle. The clocks of the alignment,
   pre-pass, whitening and LMS phases are not compared, because the
@@ -772,11 +811,10 @@ Cases without a top-level test
 
 We read the test code behind every case of ``doc/design_review.rst`` and asked
 whether a test of ``dv/tb`` or a harness run of the whole block exercises it.
-The cases below have none. Some cannot be reached from the ports, and for the
-others the top-level test has not been written, so only a unit testbench, a
-proof or the model's self-test covers them. The ``random`` test writes the
-adaptation window now and then at random, but no cover point records whether
-it reaches any of these cases, so it is not counted here.
+The cases below have none, because none of them can be shown at the ports.
+The last column gives what covers them instead. The ``random`` test writes
+the adaptation window now and then at random, but no cover point records
+whether it reaches any of these cases, so it is not counted here.
 
 .. list-table::
    :header-rows: 1
@@ -810,13 +848,3 @@ it reaches any of these cases, so it is not counted here.
      - Internal. The use of the multiplier slots is not visible at the
        ports. Blocks that reach the LMS are compared bit for bit at the top.
      - test_unit_lms_core
-   * - A10
-     - Missing. Q = 2^47 needs a chosen correlation of the observation, and
-       no top-level test aims at it. No RTL test names this value either,
-       since test_adp_model runs the model alone.
-     - test_adp_model
-   * - A12
-     - Missing. A sync on the beats around S + 4095 can be driven at the
-       sync port, but no top-level test aims one there. ``adp_sync`` puts its
-       sync inside the block.
-     - test_unit_cap
