@@ -327,7 +327,7 @@ adp_vsat      a single block of beats spread around zero at about a tenth of    
 adp_csat      a single block on a bank whose coefficients all sit at the S18       --
               limits with alternating signs, with LEAK_SHIFT 31 and NORM_BOUND
               at its maximum: C_SAT set, the saturated candidate written and
-              compared with the model
+              compared with the model; also run on CROSS_EN=0
 adp_gain_q47  a constant observation of -16384 (1 + j) against a window whose      A10
               sum is exactly 2^23, so that Q = 2^47: COARSE_LAG -256, DELAY
               -255.5 samples, PWR, GINV_RE and GINV_IM checked against the
@@ -340,7 +340,7 @@ rand_init     the random test for 8,000 clocks, started from a random state     
 
 Every test runs on the full build (CROSS_EN=1, ADP_EN=1). ``regs``,
 ``latency`` and ``random`` also run on CROSS_EN=0 and on ADP_EN=0, and
-``adp_gain_wr``, ``reset_sat`` and ``adp_passes`` also on CROSS_EN=0. The model's adaptation side is enabled
+``adp_gain_wr``, ``reset_sat``, ``adp_passes`` and ``adp_csat`` also on CROSS_EN=0. The model's adaptation side is enabled
 wherever ADP_EN is set. The ``adp_`` tests keep the stream free of gaps and
 the observation beat valid in every clock, so that only the fault they place
 can reject the block. The tests whose blocks reach the LMS drive Gaussian-like

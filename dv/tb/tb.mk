@@ -28,6 +28,7 @@ TB_TESTS_REDUCED := regs latency random
 # Without cross terms the engine writes 35 terms and the cross-term banks are
 # not built, so full blocks and the reset of saturating traffic run there too
 TB_TESTS_nocross := $(TB_TESTS_REDUCED) adp_gain_wr reset_sat adp_passes
+TB_TESTS_nocross += adp_csat
 TB_TESTS_noadp   := $(TB_TESTS_REDUCED)
 
 # Tests that fail on a fault the RTL owner has been given. Their runs are
