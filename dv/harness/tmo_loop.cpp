@@ -88,6 +88,7 @@ struct LoopCase {
   int cross = 1;
   uint32_t shift = 0;
   int blocks = 20;
+  int case_blocks = 20;  // blocks of the case file, which set the drift rate
   bool amplifier = true;
   tmo::AmplifierParams pa;
   tmo::ObsParams obs;
@@ -675,7 +676,7 @@ class Loop {
       pa_.reset(new tmo::Amplifier(c.pa));
       pa0_.reset(new tmo::Amplifier(c.pa));
     }
-    drift_span_ = double(c.blocks) * double(c.drift_block_samples);
+    drift_span_ = double(c.case_blocks) * double(c.drift_block_samples);
     obs_step_slot_ = uint64_t(c.obs_step_block * double(c.drift_block_samples));
     dut_.source = [this] { return inputs(); };
     dut_.sink = [this](const StreamOut &out) { take(out); };
@@ -1174,7 +1175,7 @@ class Loop {
     if (case_.drift_knee_db != 0.0 || case_.drift_ampm_deg != 0.0 || case_.obs_step_db != 0.0) {
       std::printf("%s: amplifier knee %+.2f dB and AM/PM %+.2f deg over %d blocks of %llu samples, observation gain "
                   "%+.2f dB at block %.1f (%s)\n",
-                  case_.name.c_str(), case_.drift_knee_db, case_.drift_ampm_deg, case_.blocks,
+                  case_.name.c_str(), case_.drift_knee_db, case_.drift_ampm_deg, case_.case_blocks,
                   (unsigned long long)case_.drift_block_samples, case_.obs_step_db, case_.obs_step_block,
                   obs_stepped_ ? "applied" : "not reached");
     }
@@ -1441,6 +1442,7 @@ int main(int argc, char **argv) {
   }
   c.name = case_path.substr(case_path.find_last_of('/') + 1);
   c.name = c.name.substr(0, c.name.find('.'));
+  c.case_blocks = c.blocks;
   if (blocks >= 0) c.blocks = blocks;
   const std::vector<int16_t> iq = read_s16(input_path);
   if (iq.size() < 4) {
