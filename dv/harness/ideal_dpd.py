@@ -5,73 +5,30 @@ import sys
 
 import numpy as np
 
-FULL_SCALE = 32768.0
-HEADROOM = [0, 0, 1, 1, 2, 2, 3]
-CROSS_LAGS = [-2, -1, 1, 2]
-TAPS = 5
-ORDERS = 7
-ALIGNED = 35
-TERMS = 47
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "py"))
+
+import adp_proto  # noqa: E402
+from ofdm import read_case  # noqa: E402
+
+TAPS = adp_proto.TAPS
+ORDERS = adp_proto.ORDERS
+ALIGNED = TAPS * ORDERS
+TERMS = adp_proto.NTERMS
 GUARD = 64
 TAUS = np.linspace(-0.1, 0.1, 41)
 
 
-def read_case(path):
-    keys = {}
-    with open(path) as f:
-        for line in f:
-            words = line.split("#", 1)[0].split()
-            if words:
-                keys[words[0]] = words[1:]
-    return keys
-
-
-# AMPLIFIER, the harness's Wiener-Hammerstein model with its drift
+# AMPLIFIER of the case, the harness's Wiener-Hammerstein model with its drift
 class Amplifier:
     def __init__(self, keys):
-        level = float(keys.get("pa_level_dbfs", ["-16"])[0])
-        backoff = float(keys.get("pa_backoff_db", ["9"])[0])
-        self.p = float(keys.get("pa_smoothness", ["2"])[0])
-        self.ampm = float(keys.get("pa_ampm_deg", ["30"])[0])
-        self.pre = np.array([1.0, -0.10 + 0.05j, 0.02])
-        self.post = np.array([1.0, 0.06 - 0.04j, -0.015])
-        self.drive = 10 ** (-backoff / 20) / (10 ** (level / 20) * FULL_SCALE)
+        self.level = float(keys.get("pa_level_dbfs", ["-16"])[0])
+        self.pa = dict(adp_proto.PA,
+                       backoff_db=float(keys.get("pa_backoff_db", ["9"])[0]),
+                       smoothness=float(keys.get("pa_smoothness", ["2"])[0]),
+                       ampm_deg=float(keys.get("pa_ampm_deg", ["30"])[0]))
 
     def run(self, u, knee_db, ampm_deg):
-        knee = 10 ** (knee_db / 20)
-        v = np.convolve(u * self.drive, self.pre)[: len(u)]
-        a = np.abs(v) / knee
-        am = 1.0 / (1.0 + a ** (2 * self.p)) ** (1.0 / (2 * self.p))
-        pm = np.deg2rad(self.ampm + ampm_deg) * a * a / (1.0 + a * a)
-        return np.convolve(v * am * np.exp(1j * pm), self.post)[: len(u)]
-
-
-# BASIS in coefficient units, as the double-precision datapath model forms it
-def delayed(s, m):
-    out = np.zeros_like(s)
-    if m > 0:
-        out[m:] = s[:-m]
-    elif m < 0:
-        out[:m] = s[-m:]
-    else:
-        out[:] = s
-    return out
-
-
-def basis(x, shifts, cross):
-    r = np.abs(x) / FULL_SCALE
-    env = [np.ones_like(r)]
-    for k in range(1, ORDERS):
-        env.append(r ** k * 2.0 ** (shifts[k - 1] - HEADROOM[k] - 2))
-    cols = []
-    for m in range(TAPS):
-        for k in range(ORDERS):
-            cols.append(delayed(x, m) * delayed(env[k], m))
-    if cross:
-        for k in range(1, 4):
-            for lag in CROSS_LAGS:
-                cols.append(delayed(x, 2) * delayed(env[k], 2 + lag))
-    return np.stack(cols, axis=1)
+        return adp_proto.amplifier(u, self.pa, self.level, knee_db, ampm_deg)
 
 
 def order_groups(cross):
@@ -176,7 +133,7 @@ def main(argv=None):
     ridges = [float(r) for r in args.ridges.split(",")]
     groups = order_groups(cross)
     eng = engine_coefs(args.rundir, blocks) if args.rundir else {}
-    b = basis(x, shifts, cross)
+    b = adp_proto.basis(x, shifts, cross)
 
     name = os.path.basename(args.case).rsplit(".", 1)[0]
     print("%s: %d samples from %d, squared norm of the coefficients, total and per order 0 to 6 "

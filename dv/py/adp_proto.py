@@ -149,14 +149,19 @@ PA = dict(
 )
 
 
-def amplifier(u, pa=PA, level_dbfs=LEVEL_DBFS):
-    """Wiener-Hammerstein: FIR, Rapp AM/AM with AM/PM, FIR. u in integer units."""
+def amplifier(u, pa=PA, level_dbfs=LEVEL_DBFS, knee_db=0.0, ampm_drift_deg=0.0):
+    """Wiener-Hammerstein: FIR, Rapp AM/AM with AM/PM, FIR. u in integer units.
+
+    knee_db moves the Rapp knee and ampm_drift_deg adds to the AM/PM at
+    saturation, as the drift of the closed-loop harness does. The small-signal
+    gain stays one.
+    """
     drive = 10 ** (-pa['backoff_db'] / 20) / 10 ** (level_dbfs / 20) / 2 ** 15
     v = np.convolve(u * drive, pa['pre'])[:len(u)]
-    a = np.abs(v)
+    a = np.abs(v) / 10 ** (knee_db / 20)
     p = pa['smoothness']
     am = 1 / (1 + a ** (2 * p)) ** (1 / (2 * p))
-    pm = np.deg2rad(pa['ampm_deg']) * a ** 2 / (1 + a ** 2)
+    pm = np.deg2rad(pa['ampm_deg'] + ampm_drift_deg) * a * a / (1 + a * a)
     w = v * am * np.exp(1j * pm)
     return np.convolve(w, pa['post'])[:len(u)]
 

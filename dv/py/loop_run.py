@@ -9,18 +9,9 @@ import sys
 import time
 
 import adapt_metrics
+from ofdm import read_case
 
 LOG_TAIL = 40
-
-
-def case_keys(path):
-    keys = {}
-    with open(path) as f:
-        for line in f:
-            words = line.split("#", 1)[0].split()
-            if words:
-                keys.setdefault(words[0], words[1:])
-    return keys
 
 
 def tail(path, lines):
@@ -87,7 +78,7 @@ def main(argv=None):
     jobs = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, len(finished))) as pool:
         for name, case, rundir, code, seconds in finished:
-            keys = case_keys(case)
+            keys = read_case(case)
             if "sweep" in keys:
                 continue
             blocks = args.blocks if args.blocks is not None else int(keys.get("blocks", ["20"])[0])

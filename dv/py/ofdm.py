@@ -94,13 +94,14 @@ def quantize(x, peak_dbfs):
 
 
 def read_case(path):
-    """Key and value pairs of a case file; '#' starts a comment."""
+    """Words after each key of a case file. '#' starts a comment, and the last
+    line of a key counts, as in the C++ harness."""
     keys = {}
     with open(path) as f:
         for line in f:
             words = line.split("#", 1)[0].split()
             if words:
-                keys.setdefault(words[0], []).append(words[1:])
+                keys[words[0]] = words[1:]
     return keys
 
 
@@ -119,7 +120,7 @@ def main(argv=None):
 
     if args.case:
         keys = read_case(args.case)
-        get = lambda k, d: keys[k][0][0] if k in keys else d
+        get = lambda k, d: keys[k][0] if k in keys else d
         args.carriers = int(get("carriers", args.carriers))
         args.seed = int(get("seed", args.seed))
         args.samples = 2 * int(get("beats", args.samples // 2))
