@@ -107,7 +107,8 @@ ADAPT_BLOCKS ?= 20
 ADAPT_CASES  := adapt_1c adapt_4c
 DELAY_CASES  := delay_1c delay_4c
 
-.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop longrun longrun-steady longrun-rtl longrun-ideal
+.PHONY: loop-build loop-self-test adapt adapt-short delay closed-loop longrun longrun-steady longrun-rtl longrun-replay \
+  longrun-ideal
 
 # About a minute each on the RTL, both carrier layouts side by side. The two
 # share one Verilator build, so the test run takes them in one make, one
@@ -183,6 +184,13 @@ longrun-steady: $(LOOP_BUILD)/model/tmo_loop $(LONGRUN_STEADY_CASES:%=$(LOOP_BUI
 # model, which compares every output sample and every block's results.
 longrun-rtl: $(LOOP_BUILD)/rtl/tmo_loop $(LONGRUN_RTL_CASES:%=$(LOOP_BUILD)/%.s16)
 	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/rtl/tmo_loop --dut rtl \
+	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 10 $(LONGRUN_FLAGS) $(LOOP_FLAGS) $(LONGRUN_RTL_CASES)
+
+# The cases of longrun-rtl on the model alone, on the timing that the last
+# make longrun-rtl wrote, which must give the design's blocks word for word.
+# A few minutes.
+longrun-replay: $(LOOP_BUILD)/model/tmo_loop $(LONGRUN_RTL_CASES:%=$(LOOP_BUILD)/%.s16)
+	python3 $(PY_SRC)/loop_run.py --exe $(LOOP_BUILD)/model/tmo_loop --dut model --replay \
 	  --build $(LOOP_BUILD) --case-dir $(CASE_SRC) --print-every 10 $(LONGRUN_FLAGS) $(LOOP_FLAGS) $(LONGRUN_RTL_CASES)
 
 # The least-squares predistorter of the same basis on the drifting amplifier,

@@ -227,6 +227,20 @@ struct StreamOut {
   uint64_t data = 0;
 };
 
+// TIMING TRACE
+// The clocks of a run that the specification leaves open: the engine steps
+// the design took, and the accept and response clocks of every bus access.
+// The design writes them, and the model alone can run on them again.
+struct StepAt {
+  uint64_t edge;
+  int step;
+};
+
+struct BusAt {
+  int accept;  // clock of the accept edge, counted from one
+  int total;   // clocks up to and including the response
+};
+
 // DEVICE UNDER TEST
 // Bus calls block while the clock keeps running, so the stream never stops.
 class Dut {
@@ -274,7 +288,9 @@ class Dut {
   long model_mismatches_ = 0;
 };
 
-// The bit-true model alone, through its C interface
+// The bit-true model alone, through its C interface. On its own it takes the
+// engine steps on its nominal clock counts and answers the bus in one clock.
+// With a timing trace of the design it takes them where the design did.
 class ModelDut : public Dut {
  public:
   explicit ModelDut(int cross) {
@@ -282,7 +298,30 @@ class ModelDut : public Dut {
     tmo_model_adp_built(1);
     tmo_model_adp_follow(0);
   }
-  const char *name() const override { return "model"; }
+  const char *name() const override { return replay_ ? "model on the design's timing" : "model"; }
+
+  bool load_timing(const std::string &path) {
+    std::ifstream f(path);
+    if (!f) return false;
+    std::string line;
+    while (std::getline(f, line)) {
+      std::istringstream words(line);
+      std::string kind;
+      if (!(words >> kind)) continue;
+      if (kind == "step") {
+        StepAt s{};
+        if (words >> s.edge >> s.step) steps_.push_back(s);
+      } else if (kind == "bus") {
+        BusAt b{};
+        if (words >> b.accept >> b.total) bus_.push_back(b);
+      }
+    }
+    replay_ = true;
+    tmo_model_adp_follow(1);
+    std::printf("  timing of the design from %s: %zu engine steps, %zu bus accesses\n", path.c_str(), steps_.size(),
+                bus_.size());
+    return true;
+  }
 
   bool reset() override {
     tmo_model_reset();
@@ -293,12 +332,18 @@ class ModelDut : public Dut {
   void tick() override { clock(nullptr); }
 
   int write(uint32_t addr, uint32_t data) override {
+    const BusAt b = next_access();
     int resp = 0;
-    clock([&] { resp = tmo_model_write(addr, data, 0xF); });
-    for (int k = 0; resp == tmo::kRespVerdict && k < kBusTimeout; ++k) {
-      int verdict = 0;
+    bool accepted = false;
+    for (int k = 1; k <= b.total || (accepted && resp == tmo::kRespVerdict && k <= b.total + kBusTimeout); ++k) {
       clock([&] {
-        if (tmo_model_push_resp(&verdict)) resp = verdict;
+        if (k == b.accept) {
+          resp = tmo_model_write(addr, data, 0xF);
+          accepted = true;
+        } else if (accepted && resp == tmo::kRespVerdict) {
+          int verdict = 0;
+          if (tmo_model_push_resp(&verdict)) resp = verdict;
+        }
       });
     }
     if (resp == tmo::kRespVerdict) error("model push without a verdict");
@@ -306,25 +351,58 @@ class ModelDut : public Dut {
   }
 
   uint32_t read(uint32_t addr) override {
+    const BusAt b = next_access();
     uint32_t value = 0;
-    clock([&] {
-      int resp = 0, exact = 1;
-      value = tmo_model_read(addr, &resp, &exact);
-    });
+    for (int k = 1; k <= b.total; ++k) {
+      clock([&] {
+        if (k != b.accept) return;
+        int resp = 0, exact = 1;
+        value = tmo_model_read(addr, &resp, &exact);
+      });
+    }
     return value;
   }
 
  private:
+  BusAt next_access() {
+    if (!replay_) return {1, 1};
+    if (next_bus_ < bus_.size()) return bus_[next_bus_++];
+    if (!bus_ended_) error("the timing trace has no more bus accesses, so the run has left the design's");
+    bus_ended_ = true;
+    return {1, 1};
+  }
+
+  // engine steps of the trace at this edge, ahead of the bus as in the lockstep run
+  void replay_steps() {
+    static const char *names[3] = {"capture arm", "first coefficient write", "push request"};
+    for (; next_step_ < steps_.size() && steps_[next_step_].edge <= edges_; ++next_step_) {
+      const StepAt &s = steps_[next_step_];
+      if (s.edge == edges_ && s.step >= 0 && s.step < 3 && tmo_model_adp_step(s.step) == 0) continue;
+      char msg[128];
+      std::snprintf(msg, sizeof msg, "the design's %s at edge %llu does not fit the model",
+                    s.step >= 0 && s.step < 3 ? names[s.step] : "step", (unsigned long long)s.edge);
+      mismatch(msg);
+    }
+  }
+
   void clock(const std::function<void()> &at_edge) {
     const StreamIn in = source ? source() : StreamIn{};
     tmo_model_edge(in.tx_valid, in.tx_data, in.sync, in.tx_on, in.obs_valid, in.obs_data);
     ++edges_;
+    if (replay_) replay_steps();
     if (at_edge) at_edge();
     StreamOut out;
     out.tx_accepted = in.tx_valid;
     out.valid = tmo_model_out(&out.data) != 0;
     if (sink) sink(out);
   }
+
+  bool replay_ = false;
+  bool bus_ended_ = false;
+  std::vector<StepAt> steps_;
+  std::vector<BusAt> bus_;
+  size_t next_step_ = 0;
+  size_t next_bus_ = 0;
 };
 
 #ifdef TMO_LOOP_RTL
@@ -354,7 +432,10 @@ class RtlDut : public Dut {
     tmo_model_init(cross, 1);
     tmo_model_adp_follow(1);
   }
-  ~RtlDut() override { top_->final(); }
+  ~RtlDut() override {
+    if (timing_) std::fclose(timing_);
+    top_->final();
+  }
   const char *name() const override { return "rtl"; }
 
   bool reset() override {
@@ -375,6 +456,7 @@ class RtlDut : public Dut {
     } else if (!lockstep_) {
       std::printf("  lockstep with the model is off by request\n");
     }
+    if (timing_ && !(lockstep_ && follow_)) error("the timing trace needs the lockstep, because it holds the engine steps");
     tmo_model_adp_built(follow_ ? 1 : 0);
     if (!hard_reset()) return false;
     tmo_model_reset();
@@ -384,6 +466,14 @@ class RtlDut : public Dut {
   }
 
   bool lockstep() const { return lockstep_; }
+
+  bool open_timing(const std::string &path) {
+    timing_ = std::fopen(path.c_str(), "w");
+    if (!timing_) return false;
+    std::fprintf(timing_, "# step EDGE STEP (0 arm, 1 first coefficient write, 2 push request)\n"
+                          "# bus ACCEPT_CLOCK CLOCKS, one line an access in the order of the run\n");
+    return true;
+  }
 
   void tick() override { clock(nullptr, nullptr); }
 
@@ -396,6 +486,7 @@ class RtlDut : public Dut {
     top_->s_axil_bready = 1;
     bool accepted = false;
     int expected = 0;
+    int accept_clock = 0;
     for (int k = 0; k < kBusTimeout; ++k) {
       bool aw_hs = false, w_hs = false, b_hs = false;
       int bresp = 0;
@@ -411,6 +502,7 @@ class RtlDut : public Dut {
             if (aw_hs != w_hs) error("AWREADY and WREADY on different edges");
             if (aw_hs && w_hs) {
               accepted = true;
+              accept_clock = k + 1;
               top_->s_axil_awvalid = 0;
               top_->s_axil_wvalid = 0;
               if (stepping()) expected = tmo_model_write(addr, data, 0xF);
@@ -425,6 +517,7 @@ class RtlDut : public Dut {
           std::snprintf(msg, sizeof msg, "write 0x%03x = 0x%08x: BRESP %d, model %d", addr, data, bresp, expected);
           mismatch(msg);
         }
+        record_bus(accept_clock, k + 1);
         return bresp;
       }
     }
@@ -444,6 +537,7 @@ class RtlDut : public Dut {
     bool accepted = false;
     uint32_t expected = 0;
     int exact = 1, resp = 0;
+    int accept_clock = 0;
     for (int k = 0; k < kBusTimeout; ++k) {
       bool ar_hs = false, r_hs = false;
       uint32_t rdata = 0;
@@ -459,6 +553,7 @@ class RtlDut : public Dut {
           [&] {
             if (ar_hs) {
               accepted = true;
+              accept_clock = k + 1;
               top_->s_axil_arvalid = 0;
               if (stepping()) expected = tmo_model_read(addr, &resp, &exact);
             }
@@ -471,6 +566,7 @@ class RtlDut : public Dut {
                         rresp, expected, resp);
           mismatch(msg);
         }
+        record_bus(accept_clock, k + 1);
         return rdata;
       }
     }
@@ -496,6 +592,10 @@ class RtlDut : public Dut {
   }
 
   bool stepping() const { return lockstep_ && !suspended_; }
+
+  void record_bus(int accept_clock, int clocks) {
+    if (timing_ && !suspended_) std::fprintf(timing_, "bus %d %d\n", accept_clock, clocks);
+  }
 
   void clear_inputs() {
     top_->s_axis_tx_tvalid = 0;
@@ -548,6 +648,7 @@ class RtlDut : public Dut {
     const std::array<bool, 3> taken{arm, first_write, push_rise};
     const char *names[3] = {"capture arm", "first coefficient write", "push request"};
     for (int k = 0; k < 3; ++k) {
+      if (taken[size_t(k)] && timing_) std::fprintf(timing_, "step %llu %d\n", (unsigned long long)edges_, k);
       if (taken[size_t(k)] && tmo_model_adp_step(k) != 0) {
         char msg[96];
         std::snprintf(msg, sizeof msg, "the design took the %s, where the model does not expect it", names[k]);
@@ -616,6 +717,7 @@ class RtlDut : public Dut {
   vpiHandle push_ = nullptr;
   bool write_prev_ = false;
   bool push_prev_ = false;
+  std::FILE *timing_ = nullptr;
 };
 #endif
 
@@ -1411,7 +1513,7 @@ int main(int argc, char **argv) {
   std::string case_path, input_path, out_dir = ".", dut_name = "rtl";
   int blocks = -1;
   bool lockstep = true;
-  std::string arm_name;
+  std::string arm_name, timing_path;
   for (int k = 1; k < argc; ++k) {
     const std::string a = argv[k];
     if (a == "--case" && k + 1 < argc) {
@@ -1426,6 +1528,8 @@ int main(int argc, char **argv) {
       blocks = std::atoi(argv[++k]);
     } else if (a == "--arm-signal" && k + 1 < argc) {
       arm_name = argv[++k];
+    } else if (a == "--timing" && k + 1 < argc) {
+      timing_path = argv[++k];
     } else if (a == "--no-lockstep") {
       lockstep = false;
     } else if (a == "--self-test") {
@@ -1436,7 +1540,7 @@ int main(int argc, char **argv) {
   if (case_path.empty() || !read_case(case_path, c)) {
     std::fprintf(stderr,
                  "usage: %s --case FILE --input FILE.s16 [--dut rtl|model] [--outdir DIR] [--blocks N] "
-                 "[--no-lockstep] [--arm-signal NAME] | --self-test\n",
+                 "[--timing FILE] [--no-lockstep] [--arm-signal NAME] | --self-test\n",
                  argv[0]);
     return 2;
   }
@@ -1450,12 +1554,23 @@ int main(int argc, char **argv) {
     return 2;
   }
 
+  // The design writes its timing to the file, and the model alone runs on it.
   std::unique_ptr<Dut> dut;
   if (dut_name == "model") {
-    dut.reset(new ModelDut(c.cross));
+    ModelDut *model = new ModelDut(c.cross);
+    dut.reset(model);
+    if (!timing_path.empty() && !model->load_timing(timing_path)) {
+      std::fprintf(stderr, "%s: no timing trace in %s\n", c.name.c_str(), timing_path.c_str());
+      return 2;
+    }
 #ifdef TMO_LOOP_RTL
   } else if (dut_name == "rtl") {
-    dut.reset(new RtlDut(c.cross, lockstep, arm_name));
+    RtlDut *rtl = new RtlDut(c.cross, lockstep, arm_name);
+    dut.reset(rtl);
+    if (!timing_path.empty() && !rtl->open_timing(timing_path)) {
+      std::fprintf(stderr, "%s: cannot write %s\n", c.name.c_str(), timing_path.c_str());
+      return 2;
+    }
 #endif
   } else {
     std::fprintf(stderr, "%s: DUT '%s' is not in this build\n", c.name.c_str(), dut_name.c_str());

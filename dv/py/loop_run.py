@@ -14,6 +14,24 @@ from ofdm import read_case
 LOG_TAIL = 40
 
 
+def block_rows(path):
+    with open(path) as f:
+        return [line.split() for line in f if line.strip() and not line.startswith("#")]
+
+
+# The model on the design's timing must give the design's blocks, word for word.
+def compare_blocks(replay_dir, design_dir):
+    replay = block_rows(os.path.join(replay_dir, "blocks.txt"))
+    design = block_rows(os.path.join(design_dir, "blocks.txt"))
+    for mine, theirs in zip(replay, design):
+        if mine != theirs:
+            return "block %s differs from the design's run:\n  model  %s\n  design %s" % (
+                mine[0], " ".join(mine), " ".join(theirs))
+    if len(replay) != len(design):
+        return "%d blocks against %d in the design's run" % (len(replay) - 1, len(design) - 1)
+    return None
+
+
 def tail(path, lines):
     with open(path, errors="replace") as f:
         text = f.read().splitlines()
@@ -39,12 +57,18 @@ def main(argv=None):
     parser.add_argument("--acpr-gain", type=float, default=15.0)
     parser.add_argument("--no-lockstep", action="store_true", help="do not step the model beside the RTL")
     parser.add_argument("--tag", default="", help="suffix of the run folders")
+    parser.add_argument("--replay", action="store_true",
+                        help="model: run on the timing of the design's run of the same case, and give its blocks")
     parser.add_argument("--arm-signal", help="VPI name of the capture arm pulse, for the lockstep model")
     parser.add_argument("--every-from", type=int, help="long run: every block from this one on meets the targets")
     parser.add_argument("--print-every", type=int, default=1, help="rows of the block table printed")
     parser.add_argument("--drop-windows", action="store_true",
                         help="remove the measurement windows once they are measured, keeping block 0 and the last")
     args = parser.parse_args(argv)
+    if args.replay and args.dut != "model":
+        parser.error("--replay runs the model alone")
+    if args.replay and not args.tag:
+        args.tag = "replay"
 
     runs = []
     for name in args.cases:
@@ -55,6 +79,10 @@ def main(argv=None):
             os.remove(os.path.join(rundir, old))
         cmd = [args.exe, "--case", case, "--input", os.path.join(args.build, name + ".s16"),
                "--dut", args.dut, "--outdir", rundir]
+        if args.dut == "rtl" and not args.no_lockstep:
+            cmd += ["--timing", os.path.join(rundir, "timing.txt")]
+        if args.replay:
+            cmd += ["--timing", os.path.join(args.build, name + "-rtl", "timing.txt")]
         if args.blocks is not None:
             cmd += ["--blocks", str(args.blocks)]
         if args.no_lockstep:
@@ -96,6 +124,10 @@ def main(argv=None):
         for line in tail(os.path.join(rundir, "run.log"), LOG_TAIL):
             print(line)
         ok = code == 0
+        if args.replay and ok:
+            differs = compare_blocks(rundir, os.path.join(args.build, name + "-rtl"))
+            print("%s: blocks of the model on the design's timing %s" % (name, differs or "equal to the design's run"))
+            ok = differs is None
         if name in results:
             metric_code, text = results[name]
             print(text, end="")
