@@ -988,7 +988,12 @@ buys that headroom. The two 100-block cases of ``make longrun-rtl``, run
 with the limit on the model alone, saturate no component (largest 1.29 and
 1.76), meet both targets in every block from 21 on (worst NMSE -49.43 dB and
 -47.67 dB, smallest ACPR gain 22.05 dB and 24.19 dB) and give slopes of
-+1.65 (0.25) and +2.72 (0.12) per 100 blocks. ``make longrun-rtl`` with
++1.65 (0.25) and +2.72 (0.12) per 100 blocks. The model alone takes the
+engine's open steps on its own nominal clocks, 83,504 to 83,763 a block
+against the design's 80,349 to 80,616, so it captures other samples and
+meets the drift at other blocks. These figures are those of another
+experiment and are not to be compared with the design's below (see Closed
+loop in the build flow). ``make longrun-rtl`` with
 the limit keeps the RTL equal to the model in every block, saturates no
 component (largest 1.095 and 1.689), meets both targets in every block from
 21 on (worst NMSE -47.69 dB and -47.80 dB, smallest ACPR gain 22.08 dB and

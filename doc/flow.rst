@@ -75,6 +75,53 @@ Mutants run against a copy of the repository, so a test target must reach
 the design and its own files by paths inside the repository (relative, or
 from ``$(TMO_ROOT)``) and write only below ``build/``.
 
+Closed loop
+-----------
+
+``dv/harness/tmo_loop.cpp`` runs the block in a loop with a behavioural
+amplifier and an observation receiver, and ``dv/py/loop_run.py`` runs the
+cases of a target side by side and measures their windows. The DUT is the
+Verilator build of ``tmo_dpd`` with the bit-true model stepped beside it and
+compared at every edge, or the bit-true model alone. The cases are in
+``dv/tests/cases``, and each run writes ``build/loop/<case>-<dut>/``.
+
+==================== ==========================================================
+Target               What it runs
+==================== ==========================================================
+``adapt``            20 blocks of adapt_1c and adapt_4c on ``LOOP_DUT`` (RTL by
+                     default)
+``delay``            the delay sweeps delay_1c and delay_4c
+``longrun``          500 blocks of longrun_1c and longrun_4c, model alone
+``longrun-steady``   the same without amplifier drift
+``longrun-rtl``      100 blocks of longrun_rtl_1c and longrun_rtl_4c, RTL in
+                     lockstep
+``longrun-replay``   the cases of ``longrun-rtl`` on the model alone, on the
+                     timing of the last ``longrun-rtl``
+``longrun-ideal``    the least-squares predistorter of the basis on the
+                     amplifier of ``longrun``
+==================== ==========================================================
+
+The two DUTs differ in the clocks that the specification leaves open.
+The model alone takes the engine's open steps (the capture arm, the first
+coefficient write and the push request) on its nominal clock counts, 83,504
+to 83,763 clocks a block, and answers every bus access in one clock. The
+design takes 80,349 to 80,616 clocks a block, and its AXI4-Lite accesses take
+more than one clock. Every block after the first captures from the swap index
+of the block before, so a run on the model alone captures other samples from
+the first swap on, and it meets the amplifier drift and the observation gain
+step, which follow the sample slot, at other blocks. Its figures are those of
+another experiment, so they are not compared with those of a run of the
+design.
+
+To compare like with like, a run of the design writes ``timing.txt`` to its
+folder: the edge of every engine step it took, and the accept clock and
+length of every bus access. ``make longrun-replay`` runs the model alone on
+the timing of the last ``make longrun-rtl`` and fails unless every row of
+its ``blocks.txt`` equals the design's.
+
+The harness option ``--blocks`` shortens a run but keeps the drift rate of
+the case, so a short run is the start of the long one.
+
 Synthesis lint
 --------------
 
