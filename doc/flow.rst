@@ -101,7 +101,7 @@ Target               What it runs
                      amplifier of ``longrun``
 ==================== ==========================================================
 
-The two DUTs differ in the clocks that the specification leaves open.
+The two DUTs differ only in the clocks that the specification leaves open.
 The model alone takes the engine's open steps (the capture arm, the first
 coefficient write and the push request) on its nominal clock counts, 83,504
 to 83,763 clocks a block, and answers every bus access in one clock. The
@@ -109,15 +109,22 @@ design takes 80,349 to 80,616 clocks a block, and its AXI4-Lite accesses take
 more than one clock. Every block after the first captures from the swap index
 of the block before, so a run on the model alone captures other samples from
 the first swap on, and it meets the amplifier drift and the observation gain
-step, which follow the sample slot, at other blocks. Its figures are those of
-another experiment, so they are not compared with those of a run of the
-design.
+step, which follow the sample slot, at other blocks. On longrun_rtl_4c the
+two part at the first capture, which starts at sample 41,024 on the model
+alone (``loop_run.py --dut model``) and at 41,028 on the design (``make
+longrun-rtl``), and the first swap falls at 208,078 and 201,914. Figures of
+the model alone are those of another experiment, so they are not compared
+with those of a run of the design.
 
 To compare like with like, a run of the design writes ``timing.txt`` to its
 folder: the edge of every engine step it took, and the accept clock and
 length of every bus access. ``make longrun-replay`` runs the model alone on
 the timing of the last ``make longrun-rtl`` and fails unless every row of
-its ``blocks.txt`` equals the design's.
+its ``blocks.txt`` equals the design's. Over the first four blocks of both
+cases (``make longrun-rtl longrun-replay LOOP_FLAGS='--blocks 4'``) the model
+gave the design's blocks, coefficients and kept windows bit for bit. Both
+targets still fail there, because their criteria from block 21 on need more
+blocks.
 
 The harness option ``--blocks`` shortens a run but keeps the drift rate of
 the case, so a short run is the start of the long one.
