@@ -289,8 +289,31 @@ module tmo_lms_dc #(
       wire unused_pp2 = ^pp2[P_W-1:WORD_W-2];
 
       // J2: HIGH WORD
-      wire [WORD_W-1:0] high_sum = high0_j1 + high1_j1 + high2_j1
-                                 + {{(WORD_W - 2) {1'b0}}, carry_j1};
+      // The three words and the carry are compressed to two rows and end in a prefix adder,
+      // because synthesis builds a plain add of 32 bits as a rippled chain.
+      wire [4*WORD_W-1:0] high_rows = {
+        {{(WORD_W - 2) {1'b0}}, carry_j1}, high2_j1, high1_j1, high0_j1
+      };
+      wire [2*WORD_W-1:0] high_pair;
+      wire [WORD_W-1:0] high_sum;
+
+      tmo_cnv_csa #(
+          .ROWS    (4),
+          .WIDTH   (WORD_W),
+          .LEVELS  (2),
+          .OUT_ROWS(2)
+      ) u_high_csa (
+          .csa_rows(high_rows),
+          .csa_out (high_pair)
+      );
+
+      tmo_bfg_add #(
+          .WIDTH(WORD_W)
+      ) u_high_add (
+          .add_a  (high_pair[0+:WORD_W]),
+          .add_b  (high_pair[WORD_W+:WORD_W]),
+          .add_sum(high_sum)
+      );
 
       reg [Q_W-1:0] q_j2;
 
@@ -323,15 +346,7 @@ module tmo_lms_dc #(
 
   generate
     for (comp = 0; comp < 2; comp = comp + 1) begin : g_comp
-      reg     [4*(LO_W+1)-1:0] lo_c1;
-      reg     [4*(HI_W+1)-1:0] hi_c1;
-      reg     [2*(LO_W+2)-1:0] lo_c2;
-      reg     [2*(HI_W+2)-1:0] hi_c2;
-      reg     [      LO_W+2:0] lo_c3;
-      reg     [      HI_W+2:0] hi_c3;
-      integer                  node;
-
-      wire    [     8*R_W-1:0] leaf;
+      wire [8*R_W-1:0] leaf;
       genvar idx;
       for (idx = 0; idx < 8; idx = idx + 1) begin : g_leaf
         if (idx < ORD) begin : g_used
@@ -341,23 +356,80 @@ module tmo_lms_dc #(
         end
       end
 
+      // Every node ends in a prefix adder, for the same reason as J2.
+      wire [4*(LO_W+1)-1:0] lo_n1;
+      wire [4*(HI_W+1)-1:0] hi_n1;
+      wire [2*(LO_W+2)-1:0] lo_n2;
+      wire [2*(HI_W+2)-1:0] hi_n2;
+      wire [LO_W+2:0] lo_n3;
+      wire [HI_W+2:0] hi_n3;
+      reg [4*(LO_W+1)-1:0] lo_c1;
+      reg [4*(HI_W+1)-1:0] hi_c1;
+      reg [2*(LO_W+2)-1:0] lo_c2;
+      reg [2*(HI_W+2)-1:0] hi_c2;
+      reg [LO_W+2:0] lo_c3;
+      reg [HI_W+2:0] hi_c3;
+
+      genvar node;
+      for (node = 0; node < 4; node = node + 1) begin : g_c1
+        tmo_bfg_add #(
+            .WIDTH(LO_W + 1)
+        ) u_lo (
+            .add_a  ({1'b0, leaf[2*node*R_W+:LO_W]}),
+            .add_b  ({1'b0, leaf[(2*node+1)*R_W+:LO_W]}),
+            .add_sum(lo_n1[node*(LO_W+1)+:LO_W+1])
+        );
+
+        tmo_bfg_add #(
+            .WIDTH(HI_W + 1)
+        ) u_hi (
+            .add_a  ({leaf[(2*node+1)*R_W-1], leaf[2*node*R_W+LO_W+:HI_W]}),
+            .add_b  ({leaf[(2*node+2)*R_W-1], leaf[(2*node+1)*R_W+LO_W+:HI_W]}),
+            .add_sum(hi_n1[node*(HI_W+1)+:HI_W+1])
+        );
+      end
+
+      for (node = 0; node < 2; node = node + 1) begin : g_c2
+        tmo_bfg_add #(
+            .WIDTH(LO_W + 2)
+        ) u_lo (
+            .add_a  ({1'b0, lo_c1[2*node*(LO_W+1)+:LO_W+1]}),
+            .add_b  ({1'b0, lo_c1[(2*node+1)*(LO_W+1)+:LO_W+1]}),
+            .add_sum(lo_n2[node*(LO_W+2)+:LO_W+2])
+        );
+
+        tmo_bfg_add #(
+            .WIDTH(HI_W + 2)
+        ) u_hi (
+            .add_a  ({hi_c1[(2*node+1)*(HI_W+1)-1], hi_c1[2*node*(HI_W+1)+:HI_W+1]}),
+            .add_b  ({hi_c1[(2*node+2)*(HI_W+1)-1], hi_c1[(2*node+1)*(HI_W+1)+:HI_W+1]}),
+            .add_sum(hi_n2[node*(HI_W+2)+:HI_W+2])
+        );
+      end
+
+      tmo_bfg_add #(
+          .WIDTH(LO_W + 3)
+      ) u_lo_c3 (
+          .add_a  ({1'b0, lo_c2[0+:LO_W+2]}),
+          .add_b  ({1'b0, lo_c2[LO_W+2+:LO_W+2]}),
+          .add_sum(lo_n3)
+      );
+
+      tmo_bfg_add #(
+          .WIDTH(HI_W + 3)
+      ) u_hi_c3 (
+          .add_a  ({hi_c2[HI_W+1], hi_c2[0+:HI_W+2]}),
+          .add_b  ({hi_c2[2*(HI_W+2)-1], hi_c2[HI_W+2+:HI_W+2]}),
+          .add_sum(hi_n3)
+      );
+
       always @(posedge clk) begin
-        for (node = 0; node < 4; node = node + 1) begin
-          lo_c1[node*(LO_W+1)+:LO_W+1] <= {1'b0, leaf[2*node*R_W+:LO_W]}
-                                        + {1'b0, leaf[(2*node+1)*R_W+:LO_W]};
-          hi_c1[node*(HI_W+1)+:HI_W+1] <=
-              {leaf[(2*node+1)*R_W-1], leaf[2*node*R_W+LO_W+:HI_W]}
-              + {leaf[(2*node+2)*R_W-1], leaf[(2*node+1)*R_W+LO_W+:HI_W]};
-        end
-        for (node = 0; node < 2; node = node + 1) begin
-          lo_c2[node*(LO_W+2)+:LO_W+2] <= {1'b0, lo_c1[2*node*(LO_W+1)+:LO_W+1]}
-                                        + {1'b0, lo_c1[(2*node+1)*(LO_W+1)+:LO_W+1]};
-          hi_c2[node*(HI_W+2)+:HI_W+2] <=
-              {hi_c1[(2*node+1)*(HI_W+1)-1], hi_c1[2*node*(HI_W+1)+:HI_W+1]}
-              + {hi_c1[(2*node+2)*(HI_W+1)-1], hi_c1[(2*node+1)*(HI_W+1)+:HI_W+1]};
-        end
-        lo_c3 <= {1'b0, lo_c2[0+:LO_W+2]} + {1'b0, lo_c2[LO_W+2+:LO_W+2]};
-        hi_c3 <= {hi_c2[HI_W+1], hi_c2[0+:HI_W+2]} + {hi_c2[2*(HI_W+2)-1], hi_c2[HI_W+2+:HI_W+2]};
+        lo_c1 <= lo_n1;
+        hi_c1 <= hi_n1;
+        lo_c2 <= lo_n2;
+        hi_c2 <= hi_n2;
+        lo_c3 <= lo_n3;
+        hi_c3 <= hi_n3;
       end
 
       // C4: JOIN
