@@ -265,6 +265,54 @@ Slack  Unit         Path (start to end)
 -86.1  tmo_lms_core write-back ``hi_c1[58]`` to ``hi_c2[58]``
 ====== ============ =============================================================
 
+The engine alone
+~~~~~~~~~~~~~~~~
+
+``make synth-unit SYNTH_UNIT=tmo_lms_core`` times the engine apart from the
+rest of the adaptation side. On the tree above it missed by 96.8 ps, and its
+worst paths outside the one-lane tmo_bfg were the multiply of the array, the
+update lane after it and the adds of the coefficient change (tmo_lms_dc).
+In the full build the path from a product register into the rounding carry
+of the update lane had been the worst (-236.1 ps). Two steps were made:
+
+* The update lane (``tmo_lms_upd``) now takes three stages without adding a
+  clock to the write of the state. U1 only shifts. It shifts the two
+  products right by the step and lifts the bits below the step to the top of
+  26 bits, so that the rounding carry is the carry out of a plain add. U2
+  forms that carry, the low half of the new state without it and the high
+  half without the low half's carry. U3 adds the carry to the low half, takes
+  the high half for a carry of 0, 1 or 2 from three copies made beforehand,
+  saturates, and writes both halves in the clock in which the old lane wrote
+  the high half. Both halves of the state are read two clocks ahead.
+* Each unit of the multiplier array (``tmo_lms_mul``) recodes its 18-bit
+  operand ahead of the operand register, and registers each Booth select
+  twice, one copy for each half of its row, with ``keep``.
+* tmo_lms_dc ends the high word of its products and the three levels of
+  its sums over the orders in prefix adders (``tmo_bfg_add``), after a
+  carry-save level where a sum has more than two rows.
+
+No clock was added to any phase, so the clocks per block stay as they
+were, and the bit-true model is unchanged.
+
+============================ ========== ========= ======= ========= ==========
+Run                          Unrepaired Estimate  Cells   Registers Area (um2)
+============================ ========== ========= ======= ========= ==========
+tmo_lms_core, at the start   -96.8 ps   +30 ps    281,823 47,661    40,892
+after the update and array   -87.3 ps   +9 ps     285,476 52,017    42,755
+after tmo_lms_dc             -50.9 ps   +21 ps    284,773 52,017    42,766
+============================ ========== ========= ======= ========= ==========
+
+The target is not met. After the second step the worst path, and 11 of the
+twenty worst, are stage-17 basis products of the one-lane tmo_bfg, from
+``data_s16`` to ``basis_im_s17`` or ``basis_re_s17`` (-50.9 ps). The worst
+of the engine's own paths are the low word of tmo_lms_dc, from the rounding
+constant ``half_p2`` to ``carry_j1`` (-35.4 ps, three of the twenty), and
+the select of the high half in U3 of the update lane, from ``lo_u2`` to
+``hi_t`` (-20.8 ps, six of the twenty). The multiplier array has left the
+twenty worst paths. The next measures would be a prefix adder for the low
+word of tmo_lms_dc, and in U3 a carry of the low half decided from flags
+of its top values that U2 sets.
+
 Gate-level simulation
 ---------------------
 
