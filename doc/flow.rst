@@ -309,9 +309,12 @@ of the engine's own paths are the low word of tmo_lms_dc, from the rounding
 constant ``half_p2`` to ``carry_j1`` (-35.4 ps, three of the twenty), and
 the select of the high half in U3 of the update lane, from ``lo_u2`` to
 ``hi_t`` (-20.8 ps, six of the twenty). The multiplier array has left the
-twenty worst paths. The next measures would be a prefix adder for the low
-word of tmo_lms_dc, and in U3 a carry of the low half decided from flags
-of its top values that U2 sets.
+twenty worst paths there, but synthesized alone it misses by 55.6 ps
+(``make synth-unit SYNTH_UNIT=tmo_lms_mul``, 79,597 cells), from the
+operand ``y_q``, which feeds both multiples of all nine rows, to the top
+bits of ``prod_q``. The next measures would be a copy of ``y_q`` for each
+half of the rows, a prefix adder for the low word of tmo_lms_dc, and in U3
+a carry of the low half decided from flags of its top values that U2 sets.
 
 Gate-level simulation
 ---------------------
