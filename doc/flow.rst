@@ -590,12 +590,12 @@ above 40,000 cells, and only to a size that keeps every kind of path it has:
   the split address decode (three full groups of eight and part of a
   fourth) and every per-term path. Only the read-back multiplexers are
   narrower, 56 entries in place of 94.
-* ``tmo_lms_mul`` has 80,427 cells with 64 units
-  (``make synth-unit SYNTH_UNIT=tmo_lms_mul``). Its units are alike, each a
-  register, a product and a register, and share nothing, so 16 of them
-  stand for the rest.
+* ``tmo_lms_mul`` has 79,597 cells with 64 units
+  (``make synth-unit SYNTH_UNIT=tmo_lms_mul``). Its units are alike, each
+  its operand registers, a product and a register, and share nothing, so
+  16 of them stand for the rest.
 
-``tmo_lms_core`` (281,455 cells) and ``tmo_lms_mac`` (109,106 cells, both by
+``tmo_lms_core`` (284,773 cells) and ``tmo_lms_mac`` (114,316 cells, both by
 ``make synth-unit``) have no parameter that shrinks them and keeps their
 structure, so they are laid out as their parts. Note that the logic of
 ``tmo_aln``, ``tmo_lms``, ``tmo_lms_core`` and ``tmo_lms_mac`` outside these
