@@ -273,7 +273,8 @@ rest of the adaptation side. On the tree above it missed by 96.8 ps, and its
 worst paths outside the one-lane tmo_bfg were the multiply of the array, the
 update lane after it and the adds of the coefficient change (tmo_lms_dc).
 In the full build the path from a product register into the rounding carry
-of the update lane had been the worst (-236.1 ps). Two steps were made:
+of the update lane had been the worst (-236.1 ps). Two steps were made,
+the first on the update lane and the array and the second on tmo_lms_dc:
 
 * The update lane (``tmo_lms_upd``) now takes three stages without adding a
   clock to the write of the state. U1 only shifts. It shifts the two
@@ -283,7 +284,8 @@ of the update lane had been the worst (-236.1 ps). Two steps were made:
   half without the low half's carry. U3 adds the carry to the low half, takes
   the high half for a carry of 0, 1 or 2 from three copies made beforehand,
   saturates, and writes both halves in the clock in which the old lane wrote
-  the high half. Both halves of the state are read two clocks ahead.
+  the high half. Both halves of the state are read two clocks before their
+  write.
 * Each unit of the multiplier array (``tmo_lms_mul``) recodes its 18-bit
   operand ahead of the operand register, and registers each Booth select
   twice, one copy for each half of its row, with ``keep``.
@@ -292,7 +294,16 @@ of the update lane had been the worst (-236.1 ps). Two steps were made:
   carry-save level where a sum has more than two rows.
 
 No clock was added to any phase, so the clocks per block stay as they
-were, and the bit-true model is unchanged.
+were, and the bit-true model is unchanged. On the tree after both steps the
+unit testbench of tmo_lms_core passed against its bit-exact reference in
+the simulator (with and without cross terms, and from a random start) and
+in Verilator (with and without cross terms). The compiler of the
+cross-term Verilator build was killed for lack of memory in ``make
+test_unit_lms_core``, so that build and run were repeated alone with the
+target's command. The top-level tests adp_passes,
+adp_revert, adp_own, adp_abort and adp_norm passed in the simulator. The
+closed loop of ``make adapt`` and the top-level tests in Verilator were not
+run on it.
 
 ============================ ========== ========= ======= ========= ==========
 Run                          Unrepaired Estimate  Cells   Registers Area (um2)
