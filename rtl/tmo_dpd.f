@@ -28,6 +28,8 @@ tmo_adp_none.v
 tmo_ram_sp.v
 tmo_cap_wr.v
 tmo_cap.v
+tmo_aln_recode.v
+tmo_aln_bmul.v
 tmo_aln_q8.v
 tmo_aln_lag.v
 tmo_aln_coarse.v
