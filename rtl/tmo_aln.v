@@ -121,6 +121,9 @@ module tmo_aln (
   wire [19:0] far_re_c8;
   wire [19:0] far_im_c8;
   wire [CPLX_W-1:0] far_ref_c8;
+  wire [19:0] far_re_c7;
+  wire [19:0] far_im_c7;
+  wire [CPLX_W-1:0] far_ref_c7;
   wire [26:0] pow8_px;
   wire [26:0] pow8_py;
   wire corr_done;
@@ -206,7 +209,7 @@ module tmo_aln (
   reg reject_pulse;
   reg [3:0] reason;
   reg div_pending;
-  reg stream_mode;  // state is ST_STREAM, kept in its own flop for the operand muxes
+  reg stream_mode;  // state is ST_STREAM, in a flop of its own
 
   // RESULTS
   reg [LAG_W-1:0] lag_reg;
@@ -445,7 +448,6 @@ module tmo_aln (
       done_pulse    <= 1'b0;
       reject_pulse  <= 1'b0;
       reason        <= TMO_ADP_REJ_NONE;
-      stream_mode   <= 1'b0;
     end else begin
       coarse_go     <= 1'b0;
       far_unit_go   <= 1'b0;
@@ -458,11 +460,9 @@ module tmo_aln (
       done_pulse    <= 1'b0;
       reject_pulse  <= 1'b0;
       if (lms_aln_abort) begin
-        state       <= ST_IDLE;
-        stream_mode <= 1'b0;
+        state <= ST_IDLE;
       end else if (lms_aln_start) begin
         state       <= ST_COARSE;
-        stream_mode <= 1'b0;
         phase       <= PH_FINE;
         refine_left <= lms_refine;
         round       <= {ROUND_W{1'b0}};
@@ -550,20 +550,33 @@ module tmo_aln (
           end
           ST_READY: begin
             if (lms_str_start) begin
-              state       <= ST_STREAM;
-              stream_mode <= 1'b1;
+              state <= ST_STREAM;
             end
           end
           ST_STREAM: begin
             if (err_done) begin
-              state       <= ST_READY;
-              stream_mode <= 1'b0;
+              state <= ST_READY;
             end
           end
           default: begin
           end
         endcase
       end
+    end
+  end
+
+  // STREAM MODE
+  // The next value is formed apart, so the correlator can choose its operands
+  // a clock ahead.
+  wire stream_next = ~lms_aln_abort & ~lms_aln_start &
+                     ((state == ST_READY & lms_str_start) |
+                      (stream_mode & ~(state == ST_STREAM & err_done)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_mode <= 1'b0;
+    end else begin
+      stream_mode <= stream_next;
     end
   end
 
@@ -692,7 +705,10 @@ module tmo_aln (
       .far_last_c8  (far_last_c8),
       .far_re_c8    (far_re_c8),
       .far_im_c8    (far_im_c8),
-      .far_ref_c8   (far_ref_c8)
+      .far_ref_c8   (far_ref_c8),
+      .far_re_c7    (far_re_c7),
+      .far_im_c7    (far_im_c7),
+      .far_ref_c7   (far_ref_c7)
   );
 
   // The 8-bit powers are summed in the fine pass only.
@@ -720,6 +736,7 @@ module tmo_aln (
       .aln_clear        (aln_clear),
       .corr_start       (pass_go),
       .corr_stream      (stream_mode),
+      .corr_stream_next (stream_next),
       .corr_gc_re       (ginv_re_reg),
       .corr_gc_im       (gc_im_reg),
       .far_valid_c8     (far_valid_c8),
@@ -728,6 +745,9 @@ module tmo_aln (
       .far_re_c8        (far_re_c8),
       .far_im_c8        (far_im_c8),
       .far_ref_c8       (far_ref_c8),
+      .far_re_c7        (far_re_c7),
+      .far_im_c7        (far_im_c7),
+      .far_ref_c7       (far_ref_c7),
       .corr_done        (corr_done),
       .corr_m1_re       (corr_m1_re),
       .corr_m1_im       (corr_m1_im),

@@ -5,6 +5,7 @@ module tmo_aln_corr3 (
     input  wire         aln_clear,
     input  wire         corr_start,
     input  wire         corr_stream,
+    input  wire         corr_stream_next,   // corr_stream of the next clock
     input  wire [ 23:0] corr_gc_re,         // conj(Ginv) in the stream
     input  wire [ 23:0] corr_gc_im,
     // interpolated sample w(n) and reference x(n)
@@ -14,6 +15,9 @@ module tmo_aln_corr3 (
     input  wire [ 19:0] far_re_c8,
     input  wire [ 19:0] far_im_c8,
     input  wire [ 31:0] far_ref_c8,
+    input  wire [ 19:0] far_re_c7,          // far_re_c8 of the next clock
+    input  wire [ 19:0] far_im_c7,
+    input  wire [ 31:0] far_ref_c7,
     // sums of w(n-1) conj(x(n)), w(n) conj(x(n)) and w(n) conj(x(n-1))
     output wire         corr_done,
     output wire [ 47:0] corr_m1_re,
@@ -40,7 +44,8 @@ module tmo_aln_corr3 (
   localparam integer G_LO_W = 12;  // Ginv splits into a signed high and an unsigned low part
   localparam integer G_HI_W = G_W - G_LO_W;
   localparam integer STR_W = 32;  // a stream product fits 32 bits
-  localparam integer GROUPS = 3;  // 0: w(n) x(n), 1: w(n) x(n-1), 2: w(n-1) x(n)
+  localparam integer GROUPS = 3;
+  localparam integer DIG_W = 3 * (S_W / 2);  // Booth digits of a reference operand  // 0: w(n) x(n), 1: w(n) x(n-1), 2: w(n-1) x(n)
 
   // PREVIOUS SAMPLE
   reg [W_W-1:0] w_re_prev;
@@ -62,17 +67,22 @@ module tmo_aln_corr3 (
   wire [S_W-1:0] gc_lo_re = {{(S_W - G_LO_W) {1'b0}}, corr_gc_re[G_LO_W-1:0]};
   wire [S_W-1:0] gc_lo_im = {{(S_W - G_LO_W) {1'b0}}, corr_gc_im[G_LO_W-1:0]};
 
-  wire [GROUPS*W_W-1:0] op_w_re = {w_re_prev, far_re_c8, far_re_c8};
-  wire [GROUPS*W_W-1:0] op_w_im = {w_im_prev, far_im_c8, far_im_c8};
-  wire [GROUPS*S_W-1:0] op_x_re = {
-    far_ref_c8[S_W-1:0],
-    corr_stream ? gc_lo_re : x_prev[S_W-1:0],
-    corr_stream ? gc_hi_re : far_ref_c8[S_W-1:0]
+  // The stream select and Ginv never change in the same clock, because Ginv
+  // is loaded only while the stream is off, so Ginv of this clock serves the
+  // operands of the next.
+  wire [CPLX_W-1:0] x_prev_next = far_valid_c8 ? far_ref_c8 : x_prev;
+
+  wire [GROUPS*W_W-1:0] op_w_re_next = {far_valid_c8 ? far_re_c8 : w_re_prev, far_re_c7, far_re_c7};
+  wire [GROUPS*W_W-1:0] op_w_im_next = {far_valid_c8 ? far_im_c8 : w_im_prev, far_im_c7, far_im_c7};
+  wire [GROUPS*S_W-1:0] op_x_re_next = {
+    far_ref_c7[S_W-1:0],
+    corr_stream_next ? gc_lo_re : x_prev_next[S_W-1:0],
+    corr_stream_next ? gc_hi_re : far_ref_c7[S_W-1:0]
   };
-  wire [GROUPS*S_W-1:0] op_x_im = {
-    far_ref_c8[CPLX_W-1:S_W],
-    corr_stream ? gc_lo_im : x_prev[CPLX_W-1:S_W],
-    corr_stream ? gc_hi_im : far_ref_c8[CPLX_W-1:S_W]
+  wire [GROUPS*S_W-1:0] op_x_im_next = {
+    far_ref_c7[CPLX_W-1:S_W],
+    corr_stream_next ? gc_lo_im : x_prev_next[CPLX_W-1:S_W],
+    corr_stream_next ? gc_hi_im : far_ref_c7[CPLX_W-1:S_W]
   };
 
   // TAGS
@@ -119,15 +129,50 @@ module tmo_aln_corr3 (
   genvar grp;
   generate
     for (grp = 0; grp < GROUPS; grp = grp + 1) begin : g_group
-      wire [W_W-1:0] w_re = op_w_re[grp*W_W+:W_W];
-      wire [W_W-1:0] w_im = op_w_im[grp*W_W+:W_W];
-      wire [S_W-1:0] x_re = op_x_re[grp*S_W+:S_W];
-      wire [S_W-1:0] x_im = op_x_im[grp*S_W+:S_W];
+      // STAGE 8 OPERAND COPIES
+      // Each product has its own registers of both operands, chosen a clock
+      // ahead, and holds the reference operand as Booth digits, so neither a
+      // select nor a recoder sits before the partial products. keep stops
+      // synthesis from joining the copies again.
+      wire [DIG_W-1:0] x_re_digits;
+      wire [DIG_W-1:0] x_im_digits;
+
+      tmo_aln_recode #(
+          .X_W(S_W)
+      ) u_recode_re (
+          .recode_x     (op_x_re_next[grp*S_W+:S_W]),
+          .recode_digits(x_re_digits)
+      );
+
+      tmo_aln_recode #(
+          .X_W(S_W)
+      ) u_recode_im (
+          .recode_x     (op_x_im_next[grp*S_W+:S_W]),
+          .recode_digits(x_im_digits)
+      );
+
+      reg [  W_W-1:0] w_re_rr;
+      reg [  W_W-1:0] w_re_ri;
+      reg [  W_W-1:0] w_im_ii;
+      reg [  W_W-1:0] w_im_ir;
+      reg [DIG_W-1:0] x_re_rr;
+      reg [DIG_W-1:0] x_re_ir;
+      reg [DIG_W-1:0] x_im_ii;
+      reg [DIG_W-1:0] x_im_ri;
+
+      (* keep *)
+      always @(posedge clk) begin
+        w_re_rr <= op_w_re_next[grp*W_W+:W_W];
+        w_re_ri <= op_w_re_next[grp*W_W+:W_W];
+        w_im_ii <= op_w_im_next[grp*W_W+:W_W];
+        w_im_ir <= op_w_im_next[grp*W_W+:W_W];
+        x_re_rr <= x_re_digits;
+        x_re_ir <= x_re_digits;
+        x_im_ii <= x_im_digits;
+        x_im_ri <= x_im_digits;
+      end
 
       // STAGE 9 PRODUCTS
-      // Booth products that recode the reference operand, so the reference
-      // and the stream select drive a few recoders each and not every
-      // partial-product row.
       wire [P_W-1:0] rr;
       wire [P_W-1:0] ii;
       wire [P_W-1:0] ir;
@@ -138,44 +183,44 @@ module tmo_aln_corr3 (
       reg  [P_W-1:0] ir_c9;
       reg  [P_W-1:0] ri_c9;
 
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (W_W),
           .OUT_W(P_W)
       ) u_mul_rr (
-          .mul_x   (x_re),
-          .mul_y   (w_re),
-          .mul_prod(rr)
+          .bmul_digits(x_re_rr),
+          .bmul_y     (w_re_rr),
+          .bmul_prod  (rr)
       );
 
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (W_W),
           .OUT_W(P_W)
       ) u_mul_ii (
-          .mul_x   (x_im),
-          .mul_y   (w_im),
-          .mul_prod(ii)
+          .bmul_digits(x_im_ii),
+          .bmul_y     (w_im_ii),
+          .bmul_prod  (ii)
       );
 
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (W_W),
           .OUT_W(P_W)
       ) u_mul_ir (
-          .mul_x   (x_re),
-          .mul_y   (w_im),
-          .mul_prod(ir)
+          .bmul_digits(x_re_ir),
+          .bmul_y     (w_im_ir),
+          .bmul_prod  (ir)
       );
 
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (W_W),
           .OUT_W(P_W)
       ) u_mul_ri (
-          .mul_x   (x_im),
-          .mul_y   (w_re),
-          .mul_prod(ri)
+          .bmul_digits(x_im_ri),
+          .bmul_y     (w_re_ri),
+          .bmul_prod  (ri)
       );
 
       always @(posedge clk) begin

@@ -1,8 +1,9 @@
 // Sum of the eight tap products of one Farrow component, rounded and saturated to S20.
 module tmo_aln_far_sum (
     input  wire         clk,
-    input  wire [111:0] sum_lo_c4,  // 14 low bits of each product
-    input  wire [159:0] sum_hi_c4,  // product >>> 14, S20
+    input  wire [111:0] sum_lo_c4,    // 14 low bits of each product
+    input  wire [159:0] sum_hi_c4,    // product >>> 14, S20
+    output wire [ 19:0] sum_next_c7,  // sum_out_c8 of the next clock
     output wire [ 19:0] sum_out_c8
 );
 
@@ -75,14 +76,17 @@ module tmo_aln_far_sum (
   wire over = (|top) & ~(&top);
   wire [Y_W-1:0] limit = {total[OUT_W-1], {(Y_W - 1) {~total[OUT_W-1]}}};
 
+  wire [Y_W-1:0] out_next = over ? limit : total[Y_W-1:0];
+
   reg [Y_W-1:0] out_c8;
 
   always @(posedge clk) begin
-    out_c8 <= over ? limit : total[Y_W-1:0];
+    out_c8 <= out_next;
   end
 
   wire unused_lo = ^lo_c7[LO_W-1:0];
 
-  assign sum_out_c8 = out_c8;
+  assign sum_next_c7 = out_next;
+  assign sum_out_c8  = out_c8;
 
 endmodule

@@ -22,7 +22,11 @@ module tmo_aln_farrow (
     output wire        far_last_c8,
     output wire [19:0] far_re_c8,
     output wire [19:0] far_im_c8,
-    output wire [31:0] far_ref_c8
+    output wire [31:0] far_ref_c8,
+    // the same three of the next clock, for the operand copies downstream
+    output wire [19:0] far_re_c7,
+    output wire [19:0] far_im_c7,
+    output wire [31:0] far_ref_c7
 );
 
   `include "tmo_adp_defs.vh"
@@ -43,6 +47,8 @@ module tmo_aln_farrow (
   localparam integer HR_W = HM_W - MU_W;
   localparam integer FAR_ONE = 1 << TMO_ADP_FAR_FRAC;
   localparam integer PIPE = 6;  // stages 3 to 8
+  localparam integer DIG_W = 3 * (S_W / 2);  // Booth digits of a sample component
+  localparam integer RAW_SLOTS = TAPS - CENTRE - 1;
 
   // Coefficient C(p, i) of the generated table
   function [C_W-1:0] coef;
@@ -133,11 +139,35 @@ module tmo_aln_farrow (
   end
 
   // m = mu - 1/2, S13 with 12 fractional bits
-  reg [M_W-1:0] horner_m;
+  // It is held as Booth digits, like the samples below.
+  wire [  M_W-1:0] horner_m = {1'b0, far_mu} - (13'd1 << (MU_W - 1));
+  wire [DIG_W-1:0] horner_m_digits;
+  reg  [DIG_W-1:0] horner_m_c3;
+
+  tmo_aln_recode #(
+      .X_W(S_W)
+  ) u_recode_m (
+      .recode_x     ({{(S_W - M_W) {horner_m[M_W-1]}}, horner_m}),
+      .recode_digits(horner_m_digits)
+  );
 
   always @(posedge clk) begin
     if (far_horner) begin
-      horner_m <= {1'b0, far_mu} - (13'd1 << (MU_W - 1));
+      horner_m_c3 <= horner_m_digits;
+    end
+  end
+
+  // A copy of horner_run for each tap's operand select
+  wire horner_run_next = ~aln_clear &
+                         (far_horner | (horner_run & ~(horner_phase == 2'd2 && horner_order == 2'd0)));
+  reg [TAPS-1:0] horner_sel;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horner_sel <= {TAPS{1'b0}};
+    end else begin
+      horner_sel <= {TAPS{horner_run_next}};
     end
   end
 
@@ -170,16 +200,43 @@ module tmo_aln_farrow (
   end
 
   // STAGE 3 DELAY LINE
-  // Slot i holds obs(n + P + i - 3) when the pair of sample n is in stage 3.
-  reg [TAPS*CPLX_W-1:0] line_c3;
+  // Slot i holds obs(n + P + i - 3) as Booth digits when the pair of sample n
+  // is in stage 3, so no recoder sits between a slot and its partial
+  // products. Only the slots from the centre's neighbour up are kept whole.
+  wire [DIG_W-1:0] obs_re_digits;
+  wire [DIG_W-1:0] obs_im_digits;
+
+  tmo_aln_recode #(
+      .X_W(S_W)
+  ) u_recode_re (
+      .recode_x     (aln_obs_c2[S_W-1:0]),
+      .recode_digits(obs_re_digits)
+  );
+
+  tmo_aln_recode #(
+      .X_W(S_W)
+  ) u_recode_im (
+      .recode_x     (aln_obs_c2[CPLX_W-1:S_W]),
+      .recode_digits(obs_im_digits)
+  );
+
+  reg [RAW_SLOTS*CPLX_W-1:0] line_c3;
 
   always @(posedge clk) begin
     if (aln_pre_c2 | aln_pair_c2) begin
-      line_c3 <= {aln_obs_c2, line_c3[TAPS*CPLX_W-1:CPLX_W]};
+      line_c3 <= {aln_obs_c2, line_c3[RAW_SLOTS*CPLX_W-1:CPLX_W]};
     end
   end
 
-  assign far_centre_c2 = line_c3[(CENTRE+1)*CPLX_W+:CPLX_W];
+  assign far_centre_c2 = line_c3[0+:CPLX_W];
+
+  reg [TAPS*2*DIG_W-1:0] digits_c3;
+
+  always @(posedge clk) begin
+    if (aln_pre_c2 | aln_pair_c2) begin
+      digits_c3 <= {obs_im_digits, obs_re_digits, digits_c3[TAPS*2*DIG_W-1:2*DIG_W]};
+    end
+  end
 
   // TAPS AND PRODUCTS
   // The multiplier of each tap's I part also forms h * m during Horner, when
@@ -208,31 +265,30 @@ module tmo_aln_farrow (
       reg signed [P_W-1:0] prod_im_c4;
       reg signed [HR_W-1:0] horner_rnd;
 
-      wire [CPLX_W-1:0] sample = line_c3[tap*CPLX_W+:CPLX_W];
-      wire signed [S_W-1:0] mul_b = horner_run ? {{(S_W - M_W) {horner_m[M_W-1]}}, horner_m}
-                                               : sample[S_W-1:0];
-      wire signed [S_W-1:0] sample_im = sample[CPLX_W-1:S_W];
+      wire [2*DIG_W-1:0] sample = digits_c3[tap*2*DIG_W+:2*DIG_W];
+      wire [DIG_W-1:0] mul_b = horner_sel[tap] ? horner_m_c3 : sample[DIG_W-1:0];
+      wire [DIG_W-1:0] sample_im = sample[2*DIG_W-1:DIG_W];
 
-      // Booth products that recode the sample, so the tap bits fan out to the
+      // Booth products of the recoded sample, so the tap bits fan out to the
       // partial-product rows alone.
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (C_W),
           .OUT_W(P_W)
       ) u_mul_re (
-          .mul_x   (mul_b),
-          .mul_y   (h_re),
-          .mul_prod(prod_re)
+          .bmul_digits(mul_b),
+          .bmul_y     (h_re),
+          .bmul_prod  (prod_re)
       );
 
-      tmo_bfg_mul #(
+      tmo_aln_bmul #(
           .X_W  (S_W),
           .Y_W  (C_W),
           .OUT_W(P_W)
       ) u_mul_im (
-          .mul_x   (sample_im),
-          .mul_y   (h_im),
-          .mul_prod(prod_im)
+          .bmul_digits(sample_im),
+          .bmul_y     (h_im),
+          .bmul_prod  (prod_im)
       );
 
       always @(posedge clk) begin
@@ -289,21 +345,25 @@ module tmo_aln_farrow (
   endgenerate
 
   // STAGES 5 TO 8 TAP SUMS
+  wire [Y_W-1:0] y_re_c7;
+  wire [Y_W-1:0] y_im_c7;
   wire [Y_W-1:0] y_re_c8;
   wire [Y_W-1:0] y_im_c8;
 
   tmo_aln_far_sum u_sum_re (
-      .clk       (clk),
-      .sum_lo_c4 (lo_re_c4),
-      .sum_hi_c4 (hi_re_c4),
-      .sum_out_c8(y_re_c8)
+      .clk        (clk),
+      .sum_lo_c4  (lo_re_c4),
+      .sum_hi_c4  (hi_re_c4),
+      .sum_next_c7(y_re_c7),
+      .sum_out_c8 (y_re_c8)
   );
 
   tmo_aln_far_sum u_sum_im (
-      .clk       (clk),
-      .sum_lo_c4 (lo_im_c4),
-      .sum_hi_c4 (hi_im_c4),
-      .sum_out_c8(y_im_c8)
+      .clk        (clk),
+      .sum_lo_c4  (lo_im_c4),
+      .sum_hi_c4  (hi_im_c4),
+      .sum_next_c7(y_im_c7),
+      .sum_out_c8 (y_im_c8)
   );
 
   assign far_taps_done = taps_done;
@@ -313,5 +373,8 @@ module tmo_aln_farrow (
   assign far_re_c8     = y_re_c8;
   assign far_im_c8     = y_im_c8;
   assign far_ref_c8    = ref_pipe[(PIPE-1)*CPLX_W+:CPLX_W];
+  assign far_re_c7     = y_re_c7;
+  assign far_im_c7     = y_im_c7;
+  assign far_ref_c7    = ref_pipe[(PIPE-2)*CPLX_W+:CPLX_W];
 
 endmodule
