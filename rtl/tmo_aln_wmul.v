@@ -101,12 +101,57 @@ module tmo_aln_wmul (
     endcase
   end
 
-  wire [DIG_W-1:0] a_digit = (a_sel == 2'd0) ? a_reg[0+:DIG_W] :
-                             (a_sel == 2'd1) ? a_reg[DIG_W+:DIG_W] : a_reg[2*DIG_W+:DIG_W];
-  wire [DIG_W-1:0] b_digit = b_sel ? b_reg[DIG_W+:DIG_W] : b_reg[0+:DIG_W];
+  // DIGITS OF THE NEXT CLOCK
+  // The digits are chosen a clock ahead from the next step and operands, so
+  // the decode and the select stay out of the multiply stage.
+  reg [1:0] a_sel_next;
+  reg b_sel_next;
+
+  wire [STEP_W-1:0] step_next = (aln_clear | wmul_start) ? {STEP_W{1'b0}} :
+                                run ? step + ONE_STEP : step;
+  wire [A_DIGS*DIG_W-1:0] a_next = wmul_start ? wmul_a : a_reg;
+  wire [B_DIGS*DIG_W-1:0] b_next = wmul_start ? wmul_b : b_reg;
+
+  always @* begin
+    case (step_next)
+      4'd0: begin
+        a_sel_next = 2'd0;
+        b_sel_next = 1'b0;
+      end
+      4'd1: begin
+        a_sel_next = 2'd1;
+        b_sel_next = 1'b0;
+      end
+      4'd2: begin
+        a_sel_next = 2'd0;
+        b_sel_next = 1'b1;
+      end
+      4'd3: begin
+        a_sel_next = 2'd2;
+        b_sel_next = 1'b0;
+      end
+      4'd4: begin
+        a_sel_next = 2'd1;
+        b_sel_next = 1'b1;
+      end
+      default: begin
+        a_sel_next = 2'd2;
+        b_sel_next = 1'b1;
+      end
+    endcase
+  end
+
+  reg [DIG_W-1:0] a_digit;
+  reg [DIG_W-1:0] b_digit;
+
+  always @(posedge clk) begin
+    a_digit <= (a_sel_next == 2'd0) ? a_next[0+:DIG_W] :
+               (a_sel_next == 2'd1) ? a_next[DIG_W+:DIG_W] : a_next[2*DIG_W+:DIG_W];
+    b_digit <= b_sel_next ? b_next[DIG_W+:DIG_W] : b_next[0+:DIG_W];
+  end
 
   // PARTIAL PRODUCT
-  reg [PP_W-1:0] pp;
+  reg [ PP_W-1:0] pp;
   reg [POS_W-1:0] pp_pos;
 
   always @(posedge clk) begin
