@@ -45,8 +45,37 @@ module tmo_aln_lag (
   wire [R_W-1:0] ir = {{(R_W - P_W) {ir_c5[P_W-1]}}, ir_c5};
   wire [R_W-1:0] ri = {{(R_W - P_W) {ri_c5[P_W-1]}}, ri_c5};
 
-  reg  [R_W-1:0] sum_re;
-  reg  [R_W-1:0] sum_im;
+  reg [R_W-1:0] sum_re;
+  reg [R_W-1:0] sum_im;
+
+  // Each sum takes its two products through one carry-save level into a
+  // written-out prefix adder, because synthesis otherwise ripples the carry
+  // through all 28 bits. The subtracted product enters as ~ri with its +1 as
+  // the carry-in.
+  wire [R_W-1:0] ri_not = ~ri;
+  wire [R_W-1:0] save_re = sum_re ^ rr ^ ii;
+  wire [R_W-1:0] save_im = sum_im ^ ir ^ ri_not;
+  wire [R_W-1:0] major_re = (sum_re & rr) | (sum_re & ii) | (rr & ii);
+  wire [R_W-1:0] major_im = (sum_im & ir) | (sum_im & ri_not) | (ir & ri_not);
+  wire [R_W-1:0] next_re;
+  wire [R_W-1:0] next_im;
+  wire unused_major = major_re[R_W-1] ^ major_im[R_W-1];
+
+  tmo_bfg_add #(
+      .WIDTH(R_W)
+  ) u_add_re (
+      .add_a  (save_re),
+      .add_b  ({major_re[R_W-2:0], 1'b0}),
+      .add_sum(next_re)
+  );
+
+  tmo_bfg_add #(
+      .WIDTH(R_W)
+  ) u_add_im (
+      .add_a  (save_im),
+      .add_b  ({major_im[R_W-2:0], 1'b1}),
+      .add_sum(next_im)
+  );
 
   always @(posedge clk) begin
     if (lag_clear) begin
@@ -56,8 +85,8 @@ module tmo_aln_lag (
       sum_re <= lag_next_re;
       sum_im <= lag_next_im;
     end else if (lag_acc_c5) begin
-      sum_re <= sum_re + rr + ii;
-      sum_im <= sum_im + ir - ri;
+      sum_re <= next_re;
+      sum_im <= next_im;
     end
   end
 
