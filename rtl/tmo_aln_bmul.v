@@ -47,7 +47,9 @@ module tmo_aln_bmul #(
     end
   endgenerate
 
-  assign pp_rows[DIGITS*OUT_W+:OUT_W] = {{(OUT_W - 1) {1'b0}}, negate[DIGITS-1]} << (2 * DIGITS - 2);
+  wire [OUT_W-1:0] last_negate_row = {{(OUT_W - 1) {1'b0}}, negate[DIGITS-1]} << (2 * DIGITS - 2);
+
+  assign pp_rows[DIGITS*OUT_W+:OUT_W] = last_negate_row;
   assign pp_rows[(DIGITS+1)*OUT_W+:OUT_W] = OFFSET[OUT_W-1:0];
 
   // REDUCTION AND FINAL ADD

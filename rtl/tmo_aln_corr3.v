@@ -44,8 +44,8 @@ module tmo_aln_corr3 (
   localparam integer G_LO_W = 12;  // Ginv splits into a signed high and an unsigned low part
   localparam integer G_HI_W = G_W - G_LO_W;
   localparam integer STR_W = 32;  // a stream product fits 32 bits
-  localparam integer GROUPS = 3;
-  localparam integer DIG_W = 3 * (S_W / 2);  // Booth digits of a reference operand  // 0: w(n) x(n), 1: w(n) x(n-1), 2: w(n-1) x(n)
+  localparam integer GROUPS = 3;  // 0: w(n) x(n), 1: w(n) x(n-1), 2: w(n-1) x(n)
+  localparam integer DIG_W = 3 * (S_W / 2);  // Booth digits of a reference operand
 
   // PREVIOUS SAMPLE
   reg [W_W-1:0] w_re_prev;

@@ -158,8 +158,8 @@ module tmo_aln_farrow (
   end
 
   // A copy of horner_run for each tap's operand select
-  wire horner_run_next = ~aln_clear &
-                         (far_horner | (horner_run & ~(horner_phase == 2'd2 && horner_order == 2'd0)));
+  wire horner_run_stays = horner_run & ~(horner_phase == 2'd2 && horner_order == 2'd0);
+  wire horner_run_next = ~aln_clear & (far_horner | horner_run_stays);
   reg [TAPS-1:0] horner_sel;
 
   (* keep *)
