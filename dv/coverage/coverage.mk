@@ -130,9 +130,15 @@ COV_PLAN_LOGS = $(foreach test,$(COV_TB_TESTS_full),$(COV_OUT)/tb/full/$(test).l
 .PHONY: coverage coverage-report cov-runs cov-force
 cov-force:
 
-# Make starts prerequisites in the order given, so the long builds go first
-cov-runs: $(foreach build,$(COV_BUILDS),$(COV_OUT)/tb/$(build)/build.rc) $(COV_UNIT_STATUS) \
-  $(COV_TB_RUNS)
+# Make starts prerequisites in the order given. The tmo_lms_core runs are the
+# longest chains, a build and a run of minutes each, so they go first, then
+# the top-level builds that the most runs wait on.
+COV_UNIT_FIRST  := lms_core lms_core_nocross
+COV_FIRST       := $(foreach name,$(filter $(COV_UNIT_FIRST),$(COV_UNIT_NAMES)), \
+  $(COV_OUT)/unit/$(name)/$(name).status)
+
+cov-runs: $(COV_FIRST) $(foreach build,$(COV_BUILDS),$(COV_OUT)/tb/$(build)/build.rc) \
+  $(filter-out $(COV_FIRST),$(COV_UNIT_STATUS)) $(COV_TB_RUNS)
 
 cov_report = status=0; \
   python3 $(COV_DIR)/cov_report.py --root $(COV_ROOT) --out $(COV_OUT) \
