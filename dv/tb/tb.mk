@@ -105,7 +105,13 @@ $(foreach build,nocross noadp,$(foreach test,$(TB_TESTS_$(build)), \
 .PHONY: test_tb tb-runs tb-force
 tb-force:
 
-tb-runs: $(TB_RUNS)
+# Make starts prerequisites in the order given. Every Verilator run waits on
+# a build of minutes, so the builds start first, and the adaptation tests,
+# the longest runs, start ahead of the rest.
+TB_VL_BUILDS := $(foreach build,full nocross noadp,$(TB_OUT)/vl/$(build)/build.rc)
+TB_RUNS_LONG := $(foreach run,$(filter $(TB_OUT)/sim/%,$(TB_RUNS)),$(if $(filter adp_%,$(notdir $(run))),$(run)))
+
+tb-runs: $(TB_VL_BUILDS) $(TB_RUNS_LONG) $(filter-out $(TB_RUNS_LONG),$(TB_RUNS))
 
 # Every run is counted from its status file, so a run that never finished
 # counts as failed.
