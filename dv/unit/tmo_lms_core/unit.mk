@@ -36,21 +36,40 @@ lmsc_run = (ulimit -f $(LMSC_LOG_LIMIT); \
     $(LMSC_TIMESCALE) $(LMSC_PLUSARGS))) \
   > $(LMSC_OUT)/logs/$(2).log 2>&1; echo $$? > $(LMSC_OUT)/logs/$(2).rc
 
-.PHONY: test_unit_lms_core
+# The runs are independent, so they go LMSC_JOBS at a time, the two
+# Verilator builds of minutes first.
+LMSC_JOBS  ?= 2
+LMSC_RUNS  := sim_cross sim_nocross sim_random_start vl_cross vl_nocross
+LMSC_FIRST := vl_cross vl_nocross
+LMSC_TOP   := $(firstword $(MAKEFILE_LIST))
+
+.PHONY: test_unit_lms_core $(addprefix lmsc-,$(LMSC_RUNS))
 test_unit_lms_core:
 	@rm -rf $(LMSC_OUT)/logs
 	@mkdir -p $(LMSC_OUT)/logs
+	@$(MAKE) --no-print-directory -f $(LMSC_TOP) -j $(LMSC_JOBS) \
+	  $(addprefix lmsc-,$(LMSC_FIRST) $(filter-out $(LMSC_FIRST),$(LMSC_RUNS)))
+	@sh $(LMSC_UNIT)/tally.sh $(LMSC_OUT)/logs $(LMSC_RUNS)
+
+lmsc-sim_cross:
 	@echo "tmo_lms_core: simulator, cross terms, seed $(LMSC_SEED)"
 	@$(call lmsc_run,1,sim_cross)
+
+lmsc-sim_nocross:
 	@echo "tmo_lms_core: simulator, no cross terms, seed $(LMSC_SEED)"
 	@$(call lmsc_run,0,sim_nocross)
+
+lmsc-sim_random_start:
 	@echo "tmo_lms_core: simulator from a random start state of tmo_lms_core, seed $(LMSC_SEED)"
 	@(ulimit -f $(LMSC_LOG_LIMIT); \
 	  $(call tmo_sim_rand,$(LMSC_FILES),$(LMSC_CPP),tb_tmo_lms_core,$(LMSC_SEED),tmo_lms_core,$(LMSC_TIMESCALE) $(LMSC_PLUSARGS))) \
 	  > $(LMSC_OUT)/logs/sim_random_start.log 2>&1; \
 	echo $$? > $(LMSC_OUT)/logs/sim_random_start.rc
+
+lmsc-vl_cross:
 	@echo "tmo_lms_core: Verilator, cross terms, seed $(LMSC_SEED)"
 	@$(call lmsc_vl,1,vl_cross)
+
+lmsc-vl_nocross:
 	@echo "tmo_lms_core: Verilator, no cross terms, seed $(LMSC_SEED)"
 	@$(call lmsc_vl,0,vl_nocross)
-	@sh $(LMSC_UNIT)/tally.sh $(LMSC_OUT)/logs sim_cross sim_nocross sim_random_start vl_cross vl_nocross
