@@ -100,16 +100,18 @@ format-check:
 
 # TESTS
 # Each target runs in a make of its own, so one failure does not stop the rest.
+# The longest targets start first, so that none of them is left to run alone
+# at the end. Their order comes from the seconds in build/test/results.txt.
+TEST_FIRST   := test_tb test_unit_lms_core test_unit_in closed-loop nmse test_unit_csr
+TEST_ORDERED  = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+
 test:
 	@if [ -z "$(strip $(TEST_TARGETS))" ]; then \
 	  echo "test: no test targets are defined"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/results.txt
-	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -I {} sh -c \
-	  'start=$$(date +%s); \
-	   if $(MAKE) --no-print-directory {} > $(BUILD_DIR)/test/{}.log 2>&1; \
-	   then result=PASS; else result=FAIL; fi; \
-	   echo "$$result {} ($$(( $$(date +%s) - start )) s)" | tee -a $(BUILD_DIR)/test/results.txt'
+	@printf '%s\n' $(TEST_ORDERED) | xargs -P $(TEST_JOBS) -I {} \
+	  $(MAKE) --no-print-directory test-one TEST_ONE={}
 	@for name in $$(awk '$$1 == "FAIL" {print $$2}' $(BUILD_DIR)/test/results.txt); do \
 	  echo "---- $$name, last lines of $(BUILD_DIR)/test/$$name.log"; \
 	  tail -n 25 $(BUILD_DIR)/test/$$name.log; \
@@ -118,6 +120,20 @@ test:
 	failed=$$(grep -c '^FAIL' $(BUILD_DIR)/test/results.txt); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -eq $(words $(TEST_TARGETS))
+
+# One target of make test, with its wall time and the CPU time of everything
+# it started. The shell's times must go to a file, because a pipe or a
+# command substitution runs it in a child that has no children of its own.
+.PHONY: test-one
+test-one:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $(TEST_ONE) > $(BUILD_DIR)/test/$(TEST_ONE).log 2>&1; \
+	then result=PASS; else result=FAIL; fi; \
+	times > $(BUILD_DIR)/test/$(TEST_ONE).times; \
+	cpu=$$(awk 'END { for (i = 1; i <= 2; i++) { split($$i, t, "m"); sum += t[1] * 60 + t[2] } \
+	  printf "%.0f", sum }' $(BUILD_DIR)/test/$(TEST_ONE).times); \
+	echo "$$result $(TEST_ONE) ($$(( $$(date +%s) - start )) s, $${cpu:-unknown} CPU s)" \
+	  | tee -a $(BUILD_DIR)/test/results.txt
 
 # SYNTHESIS LINT
 elab: $(ELAB_TARGETS)
