@@ -14,11 +14,14 @@ TMO_TOOLS := $(SIM_EXE) $(SYN_EXE) verilator slang verible-verilog-lint verible-
 # SIMULATION
 # $(call tmo_sim,FILELISTS,SOURCES,TOP,SEED,EXTRA)
 # FILELISTS are option files whose paths are relative to themselves.
-tmo_sim = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) $(5)
+# SOURCES may name a shared library of C code (NAME.so) built beforehand,
+# which is loaded instead of compiled in every run.
+tmo_sim_sources = $(filter-out %.so,$(1)) $(foreach lib,$(filter %.so,$(1)),-sv_lib $(basename $(lib)))
+tmo_sim = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(call tmo_sim_sources,$(2)) --top $(3) --seed $(4) $(5)
 
 # Simulation from a random start state of the named module:
 # $(call tmo_sim_rand,FILELISTS,SOURCES,TOP,SEED,MODULE,EXTRA)
-tmo_sim_rand = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(2) --top $(3) --seed $(4) \
+tmo_sim_rand = $(SIM_EXE) sim $(addprefix -F ,$(1)) $(call tmo_sim_sources,$(2)) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
 
 # Gate-level simulation of a netlist with the kit's cell models, in four
