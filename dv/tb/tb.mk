@@ -60,10 +60,21 @@ TB_VL_RUN   := +verilator+error+limit+100000
 
 TB_VL_RAND_rand_init := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED_rand_init)
 
-# Simulator command of one run, rand_init from a random state of tmo_dpd
-tb_sim_cmd = $(if $(filter rand_init,$(2)),$(call tb_sim_rand,$(1),$(2)),$(call tb_sim_plain,$(1),$(2)))
-tb_sim_plain = $(call tmo_sim,$(TB_FILELISTS),$(TB_MODEL),tb_top,$(call tb_seed,$(2)),$(call tb_args,$(1),$(2)))
-tb_sim_rand = $(call tmo_sim_rand,$(TB_FILELISTS),$(TB_MODEL),tb_top,$(call tb_seed,$(2)),tmo_dpd,$(call tb_args,$(1),$(2)))
+# MODEL LIBRARY
+# The simulator would compile the C++ model again in every run, so the test
+# runs load it as one library built here.
+TB_MODEL_LIB      := $(TB_OUT)/model/libtmo_model.so
+TB_MODEL_CXXFLAGS ?= -O2 -std=c++17
+
+$(TB_MODEL_LIB): $(TB_MODEL) $(wildcard $(TB_ROOT)/dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CXX) $(TB_MODEL_CXXFLAGS) -shared -fPIC -o $@ $(TB_MODEL)
+
+# Simulator command of one run, rand_init from a random state of tmo_dpd:
+# $(call tb_sim_cmd,BUILD,TEST[,MODEL]), the model sources unless MODEL is given
+tb_sim_cmd = $(if $(filter rand_init,$(2)),$(call tb_sim_rand,$(1),$(2),$(3)),$(call tb_sim_plain,$(1),$(2),$(3)))
+tb_sim_plain = $(call tmo_sim,$(TB_FILELISTS),$(or $(3),$(TB_MODEL)),tb_top,$(call tb_seed,$(2)),$(call tb_args,$(1),$(2)))
+tb_sim_rand = $(call tmo_sim_rand,$(TB_FILELISTS),$(or $(3),$(TB_MODEL)),tb_top,$(call tb_seed,$(2)),tmo_dpd,$(call tb_args,$(1),$(2)))
 
 # PASS needs exit code 0 and the summary line of the testbench
 tb_verdict = if [ "$$(cat $(1).rc)" = 0 ] && grep -q 'result=PASS' $(1).log; then result=PASS; \
@@ -84,9 +95,9 @@ define tb_run_rules
 tb-sim-$(1)-$(2): $(TB_OUT)/sim/$(1)/$(2).status
 tb-vl-$(1)-$(2): $(TB_OUT)/vl/$(1)/$(2).status
 
-$(TB_OUT)/sim/$(1)/$(2).status: tb-force
+$(TB_OUT)/sim/$(1)/$(2).status: tb-force $(TB_MODEL_LIB)
 	@mkdir -p $$(@D)
-	@cd $$(@D) && $$(call tb_sim_cmd,$(1),$(2)) > $(2).log 2>&1; echo $$$$? > $(2).rc
+	@cd $$(@D) && $$(call tb_sim_cmd,$(1),$(2),$(TB_MODEL_LIB)) > $(2).log 2>&1; echo $$$$? > $(2).rc
 	@$$(call tb_verdict,$$(@D)/$(2),simulator $(1) $(2))
 
 $(TB_OUT)/vl/$(1)/$(2).status: $(TB_OUT)/vl/$(1)/build.rc
