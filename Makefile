@@ -102,7 +102,7 @@ format-check:
 # Each target runs in a make of its own, so one failure does not stop the rest.
 # The longest targets start first, so that none of them is left to run alone
 # at the end. Their order comes from the seconds in build/test/results.txt.
-TEST_FIRST   := test_tb test_unit_lms_core test_unit_in closed-loop nmse test_unit_csr
+TEST_FIRST   := test_tb test_unit_lms_core nmse closed-loop test_unit_aln
 TEST_ORDERED  = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 test:
