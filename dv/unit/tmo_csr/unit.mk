@@ -13,8 +13,10 @@ CSR_FILES := $(CSR_UNIT)/csr.f
 CSR_TB := $(CSR_UNIT)/tb_tmo_csr.sv
 CSR_TIMESCALE := --timescale 1ns/1ps
 CSR_VERILATOR ?= verilator
+# The C++ is built without optimization, because its build takes minutes
+# at the default and the run takes seconds either way.
 CSR_VL_FLAGS := --binary --assert --timing $(CSR_TIMESCALE) -j 2 --top-module tb_tmo_csr \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 CSR_VL_RUN := +verilator+seed+$(CSR_SEED) +verilator+rand+reset+2 +verilator+error+limit+100
 
 TEST_TARGETS += test_unit_csr

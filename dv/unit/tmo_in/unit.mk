@@ -14,7 +14,9 @@ IN_CLOCKS    ?= 20000
 IN_PLUSARGS   = +seed=$(IN_SEED) +clocks=$(IN_CLOCKS)
 IN_TIMESCALE := --timescale 1ns/1ps
 IN_VERILATOR ?= verilator
-IN_VL_FLAGS  ?=
+# The C++ is built without optimization, because its build takes minutes
+# at the default and the run takes seconds either way.
+IN_VL_FLAGS  ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # A run that loops on a failed assertion stops when its log reaches this size
 # (KiB), so it cannot fill the disk.
