@@ -15,7 +15,7 @@ CAP_PLUSARGS   = +seed=$(CAP_SEED) +blocks=$(CAP_BLOCKS)
 CAP_TIMESCALE := --timescale 1ns/1ps
 CAP_VERILATOR ?= verilator
 # The C++ is built without optimization, because its build takes minutes
-# at the default and the run takes seconds either way.
+# at the default and the run then takes about a minute of CPU.
 CAP_VL_FLAGS  ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # A run that loops on a failed assertion stops when its log reaches this size
