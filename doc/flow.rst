@@ -3,9 +3,8 @@ Build flow
 
 Every step runs from the repository root through make and writes only into
 ``build/``. The tools behind each step and their versions are listed in
-``tools/README.rst``. CI runs ``make -k lint test elab`` through ``.ci/run``, so
-every check reports even after one fails, and then ``make mutants``. The
-script prints the test and mutant summaries and the time of each part.
+``tools/README.rst``. CI runs the checks through ``.ci/run``, with ``-k`` so
+that every check reports even after one fails (see CI below).
 
 Targets
 -------
@@ -67,9 +66,21 @@ Tests
 A fragment (``dv/tb/tb.mk``, ``dv/harness/harness.mk`` or
 ``dv/unit/<name>/unit.mk``) adds its targets to ``TEST_TARGETS``. Each
 target runs in a make of its own, ``TEST_JOBS`` at a time (the number of
-cores by default), with its log in ``build/test/<target>.log``. The run ends
-with the line ``N passed, N failed`` and fails if any target fails or if no
-target is defined.
+cores by default), with its log in ``build/test/<target>.log``. The targets
+named in ``TEST_FIRST`` start first, longest first, so that no long target
+is left to run alone at the end. Each result line in
+``build/test/results.txt`` gives the target's wall time and the CPU time of
+everything it started. The run ends with the line ``N passed, N failed`` and
+fails if any target fails or if no target is defined.
+
+Inside a target the runs go in parallel where they can: the top-level
+testbench runs ``TB_JOBS`` at a time (the number of cores by default) with
+its three Verilator builds and its adaptation tests first, and the
+``tmo_lms_core`` unit runs ``LMSC_JOBS`` (2) at a time with its two
+Verilator builds first. The Verilator builds of the ``tmo_in``, ``tmo_cap``,
+``tmo_csr`` and ``tmo_lms`` unit testbenches compile their C++ without
+optimization, because at the default each build takes minutes. Without it
+the runs of the first three took 7, 63 and under 1 CPU seconds.
 
 Mutants run against a copy of the repository, so a test target must reach
 the design and its own files by paths inside the repository (relative, or
@@ -478,7 +489,9 @@ build's runs and about one for each reduced build. The separate builds at
 ``-O0`` thus cost about 14 CPU minutes, leave ``make test`` as it was, and
 let ``make coverage`` run on its own. The unit testbenches are built at
 ``-O0`` too. ``COV_JOBS`` targets run at a time, each compile with
-``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` jobs.
+``COV_TB_JOBS`` or ``COV_UNIT_JOBS`` jobs. The two ``tmo_lms_core`` runs,
+the longest chains of a build and a run, start first, then the top-level
+builds.
 
 On the shared 8-core machine, with a load of 20 to 29 from other work,
 ``make coverage COV_JOBS=3`` took 36 minutes (26 CPU minutes) with the full
@@ -775,3 +788,113 @@ One row still survives:
   and ``ldl_wt`` and ``ldl_g`` come from registers without a reset. A miter
   whose copies start from the same state gave no answer within minutes, so
   the row is not listed as equivalent.
+
+CI
+--
+
+``.ci/run`` installs NumPy and SciPy, checks that the tools are on ``PATH``
+and then runs three phases:
+
+* ``make -k test``, with ``make -k lint elab`` beside it in a make of its
+  own;
+* ``make coverage``, with ``make formal`` beside it;
+* ``make mutants``.
+
+Lint and synthesis lint run one tool at a time and the proofs three at a
+time, so beside the tests and coverage they take cores that would otherwise
+sit idle while the last long targets finish. The script prints the logs of
+the parts that ran beside, the test, coverage, proof and mutant summaries and
+the time of each part. It fails when any part fails and when a summary line
+is missing.
+
+The job settings below are make variables, so CI on another machine can
+set them on the command line.
+
+================= ================ ============================================
+Variable          Default          What runs at a time
+================= ================ ============================================
+``TEST_JOBS``     cores            test targets
+``TB_JOBS``       cores            top-level runs, and the compile jobs of each
+                                   top-level Verilator build
+``HARNESS_JOBS``  cores            compile jobs of each harness build
+``LMSC_JOBS``     2                ``tmo_lms_core`` unit runs
+``COV_JOBS``      cores            coverage builds and runs
+``COV_TB_JOBS``   3                compile jobs of a top-level coverage build
+``COV_UNIT_JOBS`` 2                compile jobs of a unit coverage build
+``FORMAL_JOBS``   3                proofs
+``MUTANT_JOBS``   half the cores   mutants, each simulator run on two threads
+================= ================ ============================================
+
+On a 2-core machine the defaults give at least two jobs in every phase, so
+we expect the wall time there to follow the CPU time. On 8 cores we expect
+it to be set by the longest chains of work: the ``tmo_lms_core`` unit target
+and the adaptation tests of the top-level testbench in ``make test``, and
+the ``tmo_lms_core`` runs in ``make coverage``. Neither machine has been
+measured.
+
+Run time
+~~~~~~~~
+
+A clean run of ``.ci/run`` took 68 minutes on the 8-core machine before the
+parts were overlapped and the builds below were trimmed (lint, test and elab
+38, coverage 12 to 15, formal 6, mutants 9 to 10). We then measured the
+parts on the same machine, shared with other work at a load average of 15
+to 78, with ``TEST_JOBS=2 TB_JOBS=2 HARNESS_JOBS=2`` (``TEST_JOBS=1`` for the
+unit targets). At that load a job got between a tenth and a half of a core,
+so the table gives CPU seconds, which the load changes little, beside the
+wall time. CPU seconds of a target are those of ``build/test/results.txt``
+(``make test``), and those of a single run come from ``/usr/bin/time``.
+
+================================ ========================= ====================
+Target or run                    Before                    After
+================================ ========================= ====================
+``make lint``, ahead of the      8.5 min wall              beside the tests
+tests
+``test_unit_in``                 not finished: after 48    184 CPU s, 671 s
+                                 min its Verilator build
+                                 had used over 8.5 CPU min
+                                 in two of its 14 files
+``test_unit_cap``                not measured              153 CPU s, 889 s
+``test_unit_csr``                not measured              183 CPU s, 1,279 s
+``model-test``                   44 CPU s, 296 s           not changed
+start of a top-level simulator   10.5 CPU s                4.2 CPU s
+run, before its first clock
+top-level ``regs``, simulator    22.7 CPU s                17.0 CPU s
+C++ model library, built once    none                      10.4 CPU s
+in ``make test``
+================================ ========================= ====================
+
+The top-level testbench makes 56 simulator runs, so the library saves
+about 6 CPU minutes in each ``make test``. Its runs gave the same logs as
+before, line for line for ``adp_norm``, and ``rand_init`` and the ``noadp``
+``latency`` passed. The unit targets built without optimization pass, and
+their Verilator runs count the same checks as the simulator runs (34 for
+``tmo_in``, 20 for ``tmo_cap``, 691 and 687 for the two ``tmo_csr``
+builds). The ``tmo_lms_core`` target with its runs two at
+a time was run with its three simulator runs alone (``LMSC_RUNS``). The runs
+with and without cross terms went side by side and passed (407 and 302
+checks). The run from a random start state and the two Verilator runs had
+not finished when this was written.
+
+We did not measure the whole of ``make test``, ``make elab``, ``make
+coverage`` or ``.ci/run`` after the changes, because at this load a run of
+``make test`` alone would have taken over two hours. Where the rest of the
+time goes, from the same runs and from reading the make files:
+
+* Every top-level simulator run compiles ``tb_top`` again, about 4 CPU
+  seconds with the model as a library. The simulator shares no compile
+  between runs of a design with C code.
+* The C++ model is compiled again by ``model-test`` (twice), ``nmse`` (once
+  in each of its two builds), ``closed-loop`` (twice) and each top-level
+  Verilator build of ``make test`` and ``make coverage``, about 10 CPU
+  seconds each. The mutant runs of the top-level testbench still compile it
+  in every run.
+* ``nmse`` builds the design in Verilator twice, one after the other, and
+  ``closed-loop`` a third time with VPI, although its build with cross terms
+  differs from that of ``nmse`` only in its harness.
+* ``make test`` and ``make coverage`` each build the top-level testbench of
+  every build and most unit testbenches in Verilator, with different flags
+  (see Coverage above).
+* The ``tmo_lms_core`` coverage run at ``-O0`` (14 minutes in the run above)
+  is the longest chain of ``make coverage``. A build of that one testbench
+  with more optimization was not tried.
