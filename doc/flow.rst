@@ -840,7 +840,7 @@ parts were overlapped and the builds below were trimmed (lint, test and elab
 38, coverage 12 to 15, formal 6, mutants 9 to 10). We then measured the
 parts on the same machine, shared with other work at a load average of 15
 to 78, with ``TEST_JOBS=2 TB_JOBS=2 HARNESS_JOBS=2`` (``TEST_JOBS=1`` for the
-unit targets). At that load a job got between a tenth and a half of a core,
+unit targets). At that load a job got between a tenth and a whole core,
 so the table gives CPU seconds, which the load changes little, beside the
 wall time. CPU seconds of a target are those of ``build/test/results.txt``
 (``make test``), and those of a single run come from ``/usr/bin/time``.
@@ -850,11 +850,8 @@ Target or run                    Before                    After
 ================================ ========================= ====================
 ``make lint``, ahead of the      8.5 min wall              beside the tests
 tests
-``test_unit_in``                 not finished: after 48    184 CPU s, 671 s
-                                 min its Verilator build
-                                 had used over 8.5 CPU min
-                                 in two of its 14 files
-``test_unit_cap``                not measured              153 CPU s, 889 s
+``test_unit_in``                 908 CPU s, 3,737 s        184 CPU s, 671 s
+``test_unit_cap``                221 CPU s, 201 s          153 CPU s, 889 s
 ``test_unit_csr``                not measured              183 CPU s, 1,279 s
 ``model-test``                   44 CPU s, 296 s           not changed
 start of a top-level simulator   10.5 CPU s                4.2 CPU s
