@@ -173,12 +173,12 @@ synth-unit:
 MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS    ?= $(shell cores=$$(nproc); echo $$(( cores > 3 ? cores / 2 : 1 )))
 
-# An equivalence proof has a limit of its own, three times the slowest of two
-# runs of each proof alone on one core (159 s, on a machine loaded far past
-# its cores). A proof takes one core and runs beside the tests, so a 2-core
-# machine still finishes it well inside. A proof that runs out of time or
-# gives no answer fails the run.
-MUTANT_PROOF_TIMEOUT ?= 480
+# An equivalence proof has a limit of its own, about six times the slowest of
+# two runs of each proof alone on one core (159 s, on a machine loaded far
+# past its cores). At that load a proof once took 760 s of wall time for
+# 250 s of its own, so the limit leaves room for a busy CI machine. A proof
+# that runs out of time or gives no answer fails the run.
+MUTANT_PROOF_TIMEOUT ?= 900
 
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \

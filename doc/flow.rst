@@ -897,8 +897,9 @@ m11 on its own, and pdr proves whatever is left, so the proof stays
 complete. ``run_mutants.py`` runs the proof in place of the row's test every
 time, so an RTL change that makes the fault visible turns the row back into a
 failure (``not-proved``). Proofs start first and have a wall-clock limit of
-their own, ``MUTANT_PROOF_TIMEOUT`` (480 s), three times the slowest one-core
-run below. A proof that runs out of it is a ``timeout`` and fails the run, as
+their own, ``MUTANT_PROOF_TIMEOUT`` (900 s), about six times the slowest
+one-core run below, because a proof at a load far past the cores once took
+three times its own time on the wall clock. A proof that runs out of it is a ``timeout`` and fails the run, as
 does one that gives no answer, and every process below it is killed.
 
 Each proof was run alone on one core twice (``taskset -c N python3

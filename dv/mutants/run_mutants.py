@@ -199,7 +199,7 @@ def main():
     parser.add_argument("--units", default="", help="units whose mutants run")
     parser.add_argument("--ids", default="", help="run only these ids")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
-    parser.add_argument("--proof-timeout", type=int, default=480,
+    parser.add_argument("--proof-timeout", type=int, default=900,
                         help="wall-clock seconds per equivalence proof")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep each copy after its run")
