@@ -7,7 +7,9 @@ tmo_in.v
 tmo_bfg_cordic.v
 tmo_bfg_add.v
 tmo_booth_rows.v
+tmo_bfg_recode.v
 tmo_bfg_mul.v
+tmo_bfg_booth.v
 tmo_bfg_term.v
 tmo_bfg_hist.v
 tmo_bfg_lane.v

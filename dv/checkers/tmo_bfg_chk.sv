@@ -103,12 +103,21 @@ endmodule
 
 // BASIS PRODUCTS
 // The stage-17 products are built from Booth rows by hand, so each is
-// compared with the plain product of its own operand copies.
+// compared with the plain product of its own operand copies. The sample
+// reaches the product as Booth digit selects, so its value is read back from
+// the low copy of the selects, and every digit must pick one multiple at most.
 module tmo_bfg_term_chk (
     input logic        clk,
-    input logic [31:0] data_s16,
+    input logic [15:0] one_re_s16,
+    input logic [15:0] two_re_s16,
+    input logic [15:0] neg_re_s16,
+    input logic [15:0] one_im_s16,
+    input logic [15:0] two_im_s16,
+    input logic [15:0] neg_im_s16,
     input logic [17:0] pow_re_s16,
+    input logic [17:0] pow_re_high_s16,
     input logic [17:0] pow_im_s16,
+    input logic [17:0] pow_im_high_s16,
     input logic [33:0] prod_re,
     input logic [33:0] prod_im
 );
@@ -117,6 +126,19 @@ module tmo_bfg_term_chk (
   logic [33:0] expect_im;
   logic        known;
   logic        loaded;
+  logic        copies_equal;
+  logic        digits_legal;
+
+  function automatic longint digits_value(logic [7:0] one, logic [7:0] two, logic [7:0] neg);
+    longint value;
+    longint multiple;
+    value = 0;
+    for (int digit = 0; digit < 8; digit++) begin
+      multiple = one[digit] ? 1 : (two[digit] ? 2 : 0);
+      value += (neg[digit] ? -multiple : multiple) * (longint'(1) << (2 * digit));
+    end
+    return value;
+  endfunction
 
   // The copies load every clock and have no reset, so they may differ from a
   // random start state until the first edge.
@@ -124,18 +146,32 @@ module tmo_bfg_term_chk (
   always_ff @(posedge clk) loaded <= 1'b1;
 
   always_comb begin
-    expect_re = 34'(longint'(signed'(data_s16[15:0])) * longint'(pow_re_s16));
-    expect_im = 34'(longint'(signed'(data_s16[31:16])) * longint'(pow_im_s16));
-    known = !$isunknown({data_s16, pow_re_s16, pow_im_s16});
+    expect_re = 34'(digits_value(one_re_s16[7:0], two_re_s16[7:0], neg_re_s16[7:0]) *
+                    longint'(pow_re_s16));
+    expect_im = 34'(digits_value(one_im_s16[7:0], two_im_s16[7:0], neg_im_s16[7:0]) *
+                    longint'(pow_im_s16));
+    known = !$isunknown(
+        {one_re_s16, two_re_s16, neg_re_s16, one_im_s16, two_im_s16, neg_im_s16,
+         pow_re_s16, pow_re_high_s16, pow_im_s16, pow_im_high_s16}
+    );
+    copies_equal = one_re_s16[15:8] == one_re_s16[7:0] && two_re_s16[15:8] == two_re_s16[7:0] &&
+        neg_re_s16[15:8] == neg_re_s16[7:0] && one_im_s16[15:8] == one_im_s16[7:0] &&
+        two_im_s16[15:8] == two_im_s16[7:0] && neg_im_s16[15:8] == neg_im_s16[7:0] &&
+        pow_re_high_s16 == pow_re_s16 && pow_im_s16 == pow_re_s16 && pow_im_high_s16 == pow_re_s16;
+    digits_legal = (one_re_s16 & two_re_s16) == '0 && (one_im_s16 & two_im_s16) == '0;
   end
+
+  a_basis_digits :
+  assert property (@(posedge clk) loaded && known |-> digits_legal)
+  else $error("a Booth digit picks both multiples");
 
   a_basis_product :
   assert property (@(posedge clk) loaded && known |-> prod_re == expect_re && prod_im == expect_im)
   else $error("basis product (%h, %h) differs from (%h, %h)", prod_re, prod_im, expect_re, expect_im);
 
-  a_power_copies :
-  assert property (@(posedge clk) loaded && known |-> pow_re_s16 == pow_im_s16)
-  else $error("the power copies of one term differ");
+  a_operand_copies :
+  assert property (@(posedge clk) loaded && known |-> copies_equal)
+  else $error("the operand copies of one term differ");
 
 endmodule
 
@@ -332,10 +368,17 @@ bind tmo_bfg tmo_bfg_chk #(
 );
 
 bind tmo_bfg_term tmo_bfg_term_chk u_tmo_bfg_term_chk (
-    .clk       (clk),
-    .data_s16  (data_s16),
-    .pow_re_s16(pow_re_s16),
-    .pow_im_s16(pow_im_s16),
-    .prod_re   (prod_re),
-    .prod_im   (prod_im)
+    .clk            (clk),
+    .one_re_s16     (one_re_s16),
+    .two_re_s16     (two_re_s16),
+    .neg_re_s16     (neg_re_s16),
+    .one_im_s16     (one_im_s16),
+    .two_im_s16     (two_im_s16),
+    .neg_im_s16     (neg_im_s16),
+    .pow_re_s16     (pow_re_s16),
+    .pow_re_high_s16(pow_re_high_s16),
+    .pow_im_s16     (pow_im_s16),
+    .pow_im_high_s16(pow_im_high_s16),
+    .prod_re        (prod_re),
+    .prod_im        (prod_im)
 );

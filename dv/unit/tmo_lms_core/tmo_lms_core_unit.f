@@ -3,7 +3,9 @@
 ../../../rtl/tmo_cnv_csa.v
 ../../../rtl/tmo_bfg_add.v
 ../../../rtl/tmo_booth_rows.v
+../../../rtl/tmo_bfg_recode.v
 ../../../rtl/tmo_bfg_mul.v
+../../../rtl/tmo_bfg_booth.v
 ../../../rtl/tmo_bfg_term.v
 ../../../rtl/tmo_bfg_hist.v
 ../../../rtl/tmo_bfg_lane.v
