@@ -35,6 +35,10 @@ module tmo_bfg_lane #(
   localparam integer GAIN_X_W = TMO_ENV_W + 2;
   localparam integer ENV_X_W = TMO_ENV_W + 2;  // unsigned, as an even signed width
   localparam integer ROOT_X_W = TMO_POW_W + 2;
+  localparam integer GAIN_DIGITS = GAIN_X_W / 2;
+  localparam integer ENV_DIGITS = ENV_X_W / 2;
+  localparam integer ROOT_DIGITS = ROOT_X_W / 2;
+  localparam integer ENV_SQ_W = 2 * TMO_ENV_W;
   localparam integer ROOT_Y_W = TMO_POW_W + 1;
   localparam integer ENV_PROD_W = POW_PROD_W - E1_SHL;  // R * env
   localparam integer OTHER_L = TMO_CROSS_L - 1;  // cross offsets other than l = -2
@@ -103,36 +107,89 @@ module tmo_bfg_lane #(
   // verilator lint_on UNUSEDSIGNAL
 
   // STAGE 12: CORDIC GAIN
-  reg [TMO_ENV_W-1:0] env_s12;
+  // The constant is recoded, so the magnitude only feeds the rows of its
+  // nonzero digits. The envelope is registered once more for each operand of
+  // the W2 square, and the copies carry keep because synthesis would
+  // otherwise join them again.
+  wire [GAIN_DIGITS-1:0] gain_one;
+  wire [GAIN_DIGITS-1:0] gain_two;
+  wire [GAIN_DIGITS-1:0] gain_neg;
 
-  // A Booth product that recodes the constant, so the magnitude only feeds
-  // the rows of its nonzero digits.
-  tmo_bfg_mul #(
-      .X_W  (GAIN_X_W),
-      .Y_W  (MAG_W + 1),
-      .OUT_W(GAIN_PROD_W)
+  reg [TMO_ENV_W-1:0] env_s12;
+  reg [TMO_ENV_W-1:0] env_w2a_s12;
+  reg [TMO_ENV_W-1:0] env_w2b_s12;
+
+  tmo_bfg_recode #(
+      .X_W(GAIN_X_W)
+  ) u_recode_gain (
+      .recode_x  ({{(GAIN_X_W - TMO_ENV_W) {1'b0}}, TMO_CORDIC_GAIN[TMO_ENV_W-1:0]}),
+      .recode_one(gain_one),
+      .recode_two(gain_two),
+      .recode_neg(gain_neg)
+  );
+
+  tmo_bfg_booth #(
+      .DIGITS(GAIN_DIGITS),
+      .Y_W   (MAG_W + 1),
+      .OUT_W (GAIN_PROD_W)
   ) u_mul_gain (
-      .mul_x   ({{(GAIN_X_W - TMO_ENV_W) {1'b0}}, TMO_CORDIC_GAIN[TMO_ENV_W-1:0]}),
-      .mul_y   ({1'b0, mag_s11}),
-      .mul_prod(gain_prod)
+      .booth_one   ({gain_one, gain_one}),
+      .booth_two   ({gain_two, gain_two}),
+      .booth_neg   ({gain_neg, gain_neg}),
+      .booth_y_low ({1'b0, mag_s11}),
+      .booth_y_high({1'b0, mag_s11}),
+      .booth_prod  (gain_prod)
   );
 
   always @(posedge clk) begin
     env_s12 <= gain_prod[TMO_CORDIC_GSHR+:TMO_ENV_W];
   end
 
+  (* keep *)
+  always @(posedge clk) begin
+    env_w2a_s12 <= gain_prod[TMO_CORDIC_GSHR+:TMO_ENV_W];
+    env_w2b_s12 <= gain_prod[TMO_CORDIC_GSHR+:TMO_ENV_W];
+  end
+
   // STAGE 13: W2
-  // The top of W2 is registered once for each operand of stage 14, and the
-  // copies carry keep because synthesis would otherwise join them again.
-  wire [ TMO_POW_W-1:0] e1_s12 = {env_s12, {E1_SHL{1'b0}}};
+  // E1 * E1 is the square of the envelope shifted up by four. The top of W2
+  // is registered once for each operand of stage 14 and each half of W3, and
+  // the envelope is recoded for W3 a stage ahead of its multiply.
+  wire [ENV_SQ_W-1:0] env_sq;
+  wire [ENV_DIGITS-1:0] w3_one;
+  wire [ENV_DIGITS-1:0] w3_two;
+  wire [ENV_DIGITS-1:0] w3_neg;
 
-  reg  [ TMO_ENV_W-1:0] env_s13;
-  reg  [TMO_WIDE_W-1:0] pow2_s13;
-  reg  [ TMO_POW_W-1:0] root2_w3_s13;
-  reg  [ TMO_POW_W-1:0] root2_w4x_s13;
-  reg  [ TMO_POW_W-1:0] root2_w4y_s13;
+  reg [TMO_ENV_W-1:0] env_s13;
+  reg [TMO_WIDE_W-1:0] pow2_s13;
+  reg [TMO_POW_W-1:0] root2_w3_s13;
+  reg [TMO_POW_W-1:0] root2_w4x_s13;
+  reg [TMO_POW_W-1:0] root2_w4y_s13;
+  reg [TMO_POW_W-1:0] root2_w6_s13;
+  reg [TMO_POW_W-1:0] root2_w3h_s13;
+  reg [2*ENV_DIGITS-1:0] w3_one_s13;  // {high half, low half}
+  reg [2*ENV_DIGITS-1:0] w3_two_s13;
+  reg [2*ENV_DIGITS-1:0] w3_neg_s13;
 
-  assign pow2_prod = e1_s12 * e1_s12;
+  tmo_bfg_sq #(
+      .X_W  (TMO_ENV_W),
+      .OUT_W(ENV_SQ_W)
+  ) u_sq_w2 (
+      .sq_x_a (env_w2a_s12),
+      .sq_x_b (env_w2b_s12),
+      .sq_prod(env_sq)
+  );
+
+  assign pow2_prod = {env_sq, {2 * E1_SHL{1'b0}}};
+
+  tmo_bfg_recode #(
+      .X_W(ENV_X_W)
+  ) u_recode_w3 (
+      .recode_x  ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_s12}),
+      .recode_one(w3_one),
+      .recode_two(w3_two),
+      .recode_neg(w3_neg)
+  );
 
   always @(posedge clk) begin
     env_s13  <= env_s12;
@@ -142,44 +199,79 @@ module tmo_bfg_lane #(
   (* keep *)
   always @(posedge clk) begin
     root2_w3_s13  <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+    root2_w3h_s13 <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
     root2_w4x_s13 <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
     root2_w4y_s13 <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+    root2_w6_s13  <= pow2_prod[POW2_SHR+ROOT_SHR+:TMO_POW_W];
+    w3_one_s13    <= {w3_one, w3_one};
+    w3_two_s13    <= {w3_two, w3_two};
+    w3_neg_s13    <= {w3_neg, w3_neg};
   end
 
   // STAGE 14: W3 AND W4
-  // Booth products that recode the envelope for W3 and one root copy for W4.
-  // The envelope stands for E1 without its two zero bits, which are put back
-  // below the product.
+  // W3 multiplies the recoded envelope, which stands for E1 without its two
+  // zero bits, so they are put back below the product. W4 is a square of two
+  // root copies. The envelope and a root copy are recoded for stage 15.
   wire [ENV_PROD_W-1:0] pow3_env_prod;
+  wire [ENV_DIGITS-1:0] w5_one;
+  wire [ENV_DIGITS-1:0] w5_two;
+  wire [ENV_DIGITS-1:0] w5_neg;
+  wire [ROOT_DIGITS-1:0] w6_one;
+  wire [ROOT_DIGITS-1:0] w6_two;
+  wire [ROOT_DIGITS-1:0] w6_neg;
 
-  reg  [ TMO_ENV_W-1:0] env_s14;
-  reg  [TMO_WIDE_W-1:0] pow2_s14;
-  reg  [TMO_WIDE_W-1:0] pow3_s14;
-  reg  [TMO_WIDE_W-1:0] pow4_s14;
-  reg  [ TMO_ENV_W-1:0] env_w5_s14;
-  reg  [ TMO_POW_W-1:0] root2_w6_s14;
+  reg [TMO_ENV_W-1:0] env_s14;
+  reg [TMO_WIDE_W-1:0] pow2_s14;
+  reg [TMO_WIDE_W-1:0] pow3_s14;
+  reg [TMO_WIDE_W-1:0] pow4_s14;
+  reg [2*ENV_DIGITS-1:0] w5_one_s14;  // {high half, low half}
+  reg [2*ENV_DIGITS-1:0] w5_two_s14;
+  reg [2*ENV_DIGITS-1:0] w5_neg_s14;
+  reg [2*ROOT_DIGITS-1:0] w6_one_s14;
+  reg [2*ROOT_DIGITS-1:0] w6_two_s14;
+  reg [2*ROOT_DIGITS-1:0] w6_neg_s14;
 
-  tmo_bfg_mul #(
-      .X_W  (ENV_X_W),
-      .Y_W  (ROOT_Y_W),
-      .OUT_W(ENV_PROD_W)
+  tmo_bfg_booth #(
+      .DIGITS(ENV_DIGITS),
+      .Y_W   (ROOT_Y_W),
+      .OUT_W (ENV_PROD_W)
   ) u_mul_w3 (
-      .mul_x   ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_s13}),
-      .mul_y   ({1'b0, root2_w3_s13}),
-      .mul_prod(pow3_env_prod)
+      .booth_one   (w3_one_s13),
+      .booth_two   (w3_two_s13),
+      .booth_neg   (w3_neg_s13),
+      .booth_y_low ({1'b0, root2_w3_s13}),
+      .booth_y_high({1'b0, root2_w3h_s13}),
+      .booth_prod  (pow3_env_prod)
   );
 
-  tmo_bfg_mul #(
-      .X_W  (ROOT_X_W),
-      .Y_W  (ROOT_Y_W),
+  tmo_bfg_sq #(
+      .X_W  (TMO_POW_W),
       .OUT_W(POW_PROD_W)
-  ) u_mul_w4 (
-      .mul_x   ({{(ROOT_X_W - TMO_POW_W) {1'b0}}, root2_w4x_s13}),
-      .mul_y   ({1'b0, root2_w4y_s13}),
-      .mul_prod(pow4_prod)
+  ) u_sq_w4 (
+      .sq_x_a (root2_w4x_s13),
+      .sq_x_b (root2_w4y_s13),
+      .sq_prod(pow4_prod)
   );
 
   assign pow3_prod = {pow3_env_prod, {E1_SHL{1'b0}}};
+
+  tmo_bfg_recode #(
+      .X_W(ENV_X_W)
+  ) u_recode_w5 (
+      .recode_x  ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_s13}),
+      .recode_one(w5_one),
+      .recode_two(w5_two),
+      .recode_neg(w5_neg)
+  );
+
+  tmo_bfg_recode #(
+      .X_W(ROOT_X_W)
+  ) u_recode_w6 (
+      .recode_x  ({{(ROOT_X_W - TMO_POW_W) {1'b0}}, root2_w6_s13}),
+      .recode_one(w6_one),
+      .recode_two(w6_two),
+      .recode_neg(w6_neg)
+  );
 
   always @(posedge clk) begin
     env_s14  <= env_s13;
@@ -190,19 +282,27 @@ module tmo_bfg_lane #(
 
   (* keep *)
   always @(posedge clk) begin
-    env_w5_s14   <= env_s13;
-    root2_w6_s14 <= root2_w3_s13;
+    w5_one_s14 <= {w5_one, w5_one};
+    w5_two_s14 <= {w5_two, w5_two};
+    w5_neg_s14 <= {w5_neg, w5_neg};
+    w6_one_s14 <= {w6_one, w6_one};
+    w6_two_s14 <= {w6_two, w6_two};
+    w6_neg_s14 <= {w6_neg, w6_neg};
   end
 
   // STAGE 15: W5 AND W6
-  // The top of W4 is registered once for each product of stage 15.
+  // The top of W4 is registered once for each half of each product of stage 15.
   reg [TMO_POW_W-1:0] root4_w5_s14;
+  reg [TMO_POW_W-1:0] root4_w5h_s14;
   reg [TMO_POW_W-1:0] root4_w6_s14;
+  reg [TMO_POW_W-1:0] root4_w6h_s14;
 
   (* keep *)
   always @(posedge clk) begin
-    root4_w5_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
-    root4_w6_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+    root4_w5_s14  <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+    root4_w5h_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+    root4_w6_s14  <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
+    root4_w6h_s14 <= pow4_prod[TREE_SHR+ROOT_SHR+:TMO_POW_W];
   end
 
   wire [ENV_PROD_W-1:0] pow5_env_prod;
@@ -214,24 +314,30 @@ module tmo_bfg_lane #(
   reg  [TMO_WIDE_W-1:0] pow5_s15;
   reg  [TMO_WIDE_W-1:0] pow6_s15;
 
-  tmo_bfg_mul #(
-      .X_W  (ENV_X_W),
-      .Y_W  (ROOT_Y_W),
-      .OUT_W(ENV_PROD_W)
+  tmo_bfg_booth #(
+      .DIGITS(ENV_DIGITS),
+      .Y_W   (ROOT_Y_W),
+      .OUT_W (ENV_PROD_W)
   ) u_mul_w5 (
-      .mul_x   ({{(ENV_X_W - TMO_ENV_W) {1'b0}}, env_w5_s14}),
-      .mul_y   ({1'b0, root4_w5_s14}),
-      .mul_prod(pow5_env_prod)
+      .booth_one   (w5_one_s14),
+      .booth_two   (w5_two_s14),
+      .booth_neg   (w5_neg_s14),
+      .booth_y_low ({1'b0, root4_w5_s14}),
+      .booth_y_high({1'b0, root4_w5h_s14}),
+      .booth_prod  (pow5_env_prod)
   );
 
-  tmo_bfg_mul #(
-      .X_W  (ROOT_X_W),
-      .Y_W  (ROOT_Y_W),
-      .OUT_W(POW_PROD_W)
+  tmo_bfg_booth #(
+      .DIGITS(ROOT_DIGITS),
+      .Y_W   (ROOT_Y_W),
+      .OUT_W (POW_PROD_W)
   ) u_mul_w6 (
-      .mul_x   ({{(ROOT_X_W - TMO_POW_W) {1'b0}}, root2_w6_s14}),
-      .mul_y   ({1'b0, root4_w6_s14}),
-      .mul_prod(pow6_prod)
+      .booth_one   (w6_one_s14),
+      .booth_two   (w6_two_s14),
+      .booth_neg   (w6_neg_s14),
+      .booth_y_low ({1'b0, root4_w6_s14}),
+      .booth_y_high({1'b0, root4_w6h_s14}),
+      .booth_prod  (pow6_prod)
   );
 
   assign pow5_prod = {pow5_env_prod, {E1_SHL{1'b0}}};

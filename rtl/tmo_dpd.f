@@ -10,6 +10,7 @@ tmo_booth_rows.v
 tmo_bfg_recode.v
 tmo_bfg_mul.v
 tmo_bfg_booth.v
+tmo_bfg_sq.v
 tmo_bfg_term.v
 tmo_bfg_hist.v
 tmo_bfg_lane.v

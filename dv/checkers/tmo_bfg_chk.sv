@@ -175,6 +175,42 @@ module tmo_bfg_term_chk (
 
 endmodule
 
+// SQUARES
+// W2 and W4 are squares built from pair products by hand, so each is
+// compared with the plain square of its operand, and the two operand copies
+// must agree. The checker is bound to the lane, which holds the clock.
+module tmo_bfg_sq_chk #(
+    parameter int X_W   = 18,
+    parameter int OUT_W = 36
+) (
+    input logic             clk,
+    input logic [  X_W-1:0] sq_x_a,
+    input logic [  X_W-1:0] sq_x_b,
+    input logic [OUT_W-1:0] sq_prod
+);
+
+  logic [OUT_W-1:0] expected;
+  logic             known;
+  logic             loaded;
+
+  initial loaded = 1'b0;
+  always_ff @(posedge clk) loaded <= 1'b1;
+
+  always_comb begin
+    expected = OUT_W'(longint'(sq_x_a) * longint'(sq_x_a));
+    known = !$isunknown({sq_x_a, sq_x_b});
+  end
+
+  a_square :
+  assert property (@(posedge clk) loaded && known |-> sq_prod == expected)
+  else $error("square %h of %h differs from %h", sq_prod, sq_x_a, expected);
+
+  a_square_copies :
+  assert property (@(posedge clk) loaded && known |-> sq_x_a == sq_x_b)
+  else $error("the operand copies of a square differ");
+
+endmodule
+
 // BASIS GENERATOR
 module tmo_bfg_chk #(
     parameter int LANES    = 2,
@@ -381,4 +417,24 @@ bind tmo_bfg_term tmo_bfg_term_chk u_tmo_bfg_term_chk (
     .pow_im_high_s16(pow_im_high_s16),
     .prod_re        (prod_re),
     .prod_im        (prod_im)
+);
+
+bind tmo_bfg_lane tmo_bfg_sq_chk #(
+    .X_W  (16),
+    .OUT_W(32)
+) u_tmo_bfg_sq_w2_chk (
+    .clk    (clk),
+    .sq_x_a (env_w2a_s12),
+    .sq_x_b (env_w2b_s12),
+    .sq_prod(env_sq)
+);
+
+bind tmo_bfg_lane tmo_bfg_sq_chk #(
+    .X_W  (18),
+    .OUT_W(36)
+) u_tmo_bfg_sq_w4_chk (
+    .clk    (clk),
+    .sq_x_a (root2_w4x_s13),
+    .sq_x_b (root2_w4y_s13),
+    .sq_prod(pow4_prod)
 );

@@ -6,6 +6,7 @@
 ../../../rtl/tmo_bfg_recode.v
 ../../../rtl/tmo_bfg_mul.v
 ../../../rtl/tmo_bfg_booth.v
+../../../rtl/tmo_bfg_sq.v
 ../../../rtl/tmo_bfg_term.v
 ../../../rtl/tmo_bfg_hist.v
 ../../../rtl/tmo_bfg_lane.v
