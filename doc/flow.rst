@@ -130,8 +130,9 @@ convolution and the basis products:
   and each of its two products its own copy of the power. The copies are
   equal, so their registers carry the ``keep`` attribute, without which
   synthesis joins them back into one register. The stage-17 products are
-  radix-4 Booth products that recode the sample (``tmo_bfg_mul``), so the
-  sample's bits drive a few recoders and not every partial-product row.
+  radix-4 Booth products that recode the sample, so the sample's bits drive
+  a few recoders and not every partial-product row. The third step below
+  moved the recoders a stage earlier.
 * tmo_cnv: the stage-19 products are Booth products that recode the basis
   and stop at two carry-save rows, with no carry-propagate add
   (``tmo_cnv_mul``). The rows go straight into the carry-save tree, and the
@@ -264,6 +265,47 @@ Slack  Unit         Path (start to end)
 -88.3  tmo_aln      the same, to ``ii_c9[33]``
 -86.1  tmo_lms_core write-back ``hi_c1[58]`` to ``hi_c2[58]``
 ====== ============ =============================================================
+
+Third step on tmo_bfg
+~~~~~~~~~~~~~~~~~~~~~
+
+On the release tree ``make synth-unit SYNTH_UNIT=tmo_bfg`` gave -174.4 ps,
+and the basis products were not its only misses. W5 (-174.4 ps to
+``pow5_s15[33]``), W4 (-170.7 ps), the cross and tap-0 basis products
+(-170.4 to -132.8 ps) and W2 (-134.7 ps) all began at an operand register
+that drove about 20 pins, through an inverter of as many, so some 700 ps
+passed before the first compressor. A final add that splits at the dropped
+bits would not have touched that, so we took the load off those registers:
+
+* The sample of every basis term is recoded at stage 16, and the envelope
+  and a root copy for W3, W5 and W6 at stages 13 and 14, each a stage ahead
+  of its product (``tmo_bfg_recode``). The products take their digit selects
+  from registers (``tmo_bfg_booth``). The recoders sit beside shorter logic
+  in those stages, and no multiply moves.
+* W2 and W4 are squares of pair products (``tmo_bfg_sq``). The pair
+  x_(i-1) x_i is moved one column up, and x_i is put as x_i & ~x_(i-1), so
+  W4 has 9 rows in place of 10. Odd and even columns read separate copies of
+  the operand.
+* Every select and every power word of a Booth product is registered twice.
+  A select copy drives one half of its row and a word copy the rows of half
+  the digits, so that no register drives more than about ten pins.
+
+A first try with the early recoding and squares of 10 rows, but without the
+moved pairs and the copies, gave -66.5 ps, with W4 and then the negate
+selects of W6 and of the basis products on the worst paths. With all three
+measures tmo_bfg alone meets the clock with an ideal clock, and its worst
+path is the first CORDIC iteration. The copies cost 4,042 registers and 9% of area.
+
+=============================== ========== ======== ========= ========= ==========
+Run                             Unrepaired Estimate Cells     Registers Area (um2)
+=============================== ========== ======== ========= ========= ==========
+tmo_bfg alone, release tree     -174.4 ps  +13 ps   89,896    10,572    12,547
+tmo_bfg alone, first try        -66.5 ps   +12 ps   89,059    11,326    12,415
+tmo_bfg alone, third step       +21.5 ps   +97 ps   90,810    14,614    13,632
+=============================== ========== ======== ========= ========= ==========
+
+Each row is ``make synth-unit SYNTH_UNIT=tmo_bfg`` on the tree named. The
+full build was not synthesized again after this step.
 
 Gate-level simulation
 ---------------------
