@@ -40,7 +40,7 @@ VERILATOR_TARGETS := $(addprefix lint-verilator-,$(BUILDS))
 SLANG_TARGETS     := $(addprefix lint-slang-,$(BUILDS))
 ELAB_TARGETS      := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint lint-verilator lint-slang lint-verible format-check test elab synth synth-unit \
+.PHONY: help lint lint-verilator lint-slang lint-slang-tb lint-verible format-check test elab synth synth-unit \
   mutants check-tools clean $(VERILATOR_TARGETS) $(SLANG_TARGETS) $(ELAB_TARGETS)
 
 help:
@@ -69,7 +69,7 @@ help:
 	@echo "Builds: full ($(BUILD_PARAMS_full)), nocross ($(BUILD_PARAMS_nocross)), noadp ($(BUILD_PARAMS_noadp))"
 
 # LINT
-lint: lint-verilator lint-slang lint-verible format-check
+lint: lint-verilator lint-slang lint-slang-tb lint-verible format-check
 
 lint-verilator: $(VERILATOR_TARGETS)
 
@@ -85,6 +85,11 @@ $(SLANG_TARGETS): lint-slang-%:
 	slang --quiet --top $(TOP) -F $(LINT_DIR)/slang.f -F $(RTL_FILELIST) \
 	  $(addprefix -G ,$(BUILD_PARAMS_$*))
 	@echo "lint: slang clean on the $* build"
+
+# The testbench with its bound checkers, on the full build's defaults
+lint-slang-tb:
+	slang --quiet --top tb_top -F $(RTL_FILELIST) -F $(TMO_ROOT)/dv/tb/tb.f
+	@echo "lint: slang clean on the testbench"
 
 lint-verible:
 	verible-verilog-lint --rules_config $(LINT_DIR)/verible.rules $(RTL_SOURCES)

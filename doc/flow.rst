@@ -12,8 +12,9 @@ Targets
 ===================== ==========================================================
 Target                What it runs
 ===================== ==========================================================
-``lint``              Verilator ``-Wall`` and slang on each build, Verible lint
-                      and the Verible format check of ``rtl/*.v``
+``lint``              Verilator ``-Wall`` and slang on each build, slang on the
+                      testbench with its checkers, Verible lint and the Verible
+                      format check of ``rtl/*.v``
 ``test``              every target in ``TEST_TARGETS``, in parallel
 ``elab``              synthesis lint of each build
 ``synth``             synthesis of the full build at the slow corner

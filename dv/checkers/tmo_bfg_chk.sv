@@ -143,7 +143,7 @@ module tmo_bfg_term_chk (
   // The copies load every clock and have no reset, so they may differ from a
   // random start state until the first edge.
   initial loaded = 1'b0;
-  always_ff @(posedge clk) loaded <= 1'b1;
+  always @(posedge clk) loaded <= 1'b1;
 
   always_comb begin
     expect_re = 34'(digits_value(one_re_s16[7:0], two_re_s16[7:0], neg_re_s16[7:0]) *
@@ -194,7 +194,7 @@ module tmo_bfg_sq_chk #(
   logic             loaded;
 
   initial loaded = 1'b0;
-  always_ff @(posedge clk) loaded <= 1'b1;
+  always @(posedge clk) loaded <= 1'b1;
 
   always_comb begin
     expected = OUT_W'(longint'(sq_x_a) * longint'(sq_x_a));
