@@ -76,7 +76,9 @@ split into halves of at most 32 bits over two stages. A level of carry-save
 compressors holds no carry chain and is not counted as an add. A stage
 holds at most three levels of 3:2 compressors (or two of 4:2) in place of
 its add. The convolution's carry-save reduction in stages 20 to 24 uses
-this.
+this. A multiplier operand may be Booth-recoded in the stage before its
+product and registered as digit selects. The recoding has no carry chain,
+so it counts as neither a multiply nor an add of that stage.
 
 ====== ======== =========================================================
 Stage  Unit     Work
