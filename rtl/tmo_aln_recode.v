@@ -1,4 +1,4 @@
-// Radix-4 Booth digits of a signed operand, for a product whose operand is registered in this form.
+// Radix-4 Booth digits of a signed operand, packed for a single operand register.
 module tmo_aln_recode #(
     parameter integer X_W = 16  // an even width
 ) (
@@ -8,21 +8,18 @@ module tmo_aln_recode #(
 
   localparam integer DIGITS = X_W / 2;
 
-  wire [X_W:0] x_ext = {recode_x, 1'b0};
   wire [DIGITS-1:0] negate;
   wire [DIGITS-1:0] pick_one;
   wire [DIGITS-1:0] pick_two;
 
-  genvar digit;
-  generate
-    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
-      wire [2:0] bits = x_ext[2*digit+:3];
-
-      assign negate[digit]   = bits[2];
-      assign pick_one[digit] = bits[1] ^ bits[0];
-      assign pick_two[digit] = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
-    end
-  endgenerate
+  tmo_bfg_recode #(
+      .X_W(X_W)
+  ) u_recode (
+      .recode_x  (recode_x),
+      .recode_one(pick_one),
+      .recode_two(pick_two),
+      .recode_neg(negate)
+  );
 
   assign recode_digits = {pick_two, pick_one, negate};
 

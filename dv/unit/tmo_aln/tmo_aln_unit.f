@@ -3,6 +3,8 @@
 ../../../rtl/tmo_bfg_add.v
 ../../../rtl/tmo_booth_rows.v
 ../../../rtl/tmo_bfg_mul.v
+../../../rtl/tmo_bfg_recode.v
+../../../rtl/tmo_bfg_booth.v
 ../../../rtl/tmo_aln_recode.v
 ../../../rtl/tmo_aln_bmul.v
 ../../../rtl/tmo_aln_q8.v
