@@ -2,16 +2,15 @@
 
 import argparse
 import json
-import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw_mutants import locate, read_table  # noqa: E402
+from run_mutants import kill_tree  # noqa: E402
 
 # The pair holds the module of the mutated file twice, the original (gold)
 # and the mutant (gate), on the same inputs. It starts in the state that an
@@ -28,36 +27,6 @@ from draw_mutants import locate, read_table  # noqa: E402
 # the design after a reset, from any power-up state that the copies share.
 
 ENGINE = "abc scorr -F 3; pdr"
-
-
-def kill_tree(pid):
-    """Kill a process and every process below it. The proof tool starts its
-    steps in sessions of their own, so a process group does not reach them.
-    The tree is stopped first, so nothing is orphaned before it is found."""
-    def below(root):
-        children = {}
-        for entry in Path("/proc").iterdir():
-            if not entry.name.isdigit():
-                continue
-            try:
-                stat = (entry / "stat").read_text()
-            except OSError:
-                continue
-            children.setdefault(int(stat.rsplit(")", 1)[1].split()[1]), []).append(
-                int(entry.name))
-        found, queue = [], [root]
-        while queue:
-            current = queue.pop()
-            found.append(current)
-            queue.extend(children.get(current, []))
-        return found
-
-    for sig in (signal.SIGSTOP, signal.SIGKILL):
-        for current in below(pid):
-            try:
-                os.kill(current, sig)
-            except ProcessLookupError:
-                pass
 
 
 def filelist(root):
