@@ -80,6 +80,7 @@ set stages [env_or TMO_STAGES ""]
 if {$stages ne ""} {
   lappend synth_args -stages [file normalize $stages]
 }
+set_layout_estimate -figures [list aim [env_or TMO_AIM 1]]
 synthesize {*}$synth_args
 
 # RESULTS

@@ -60,7 +60,8 @@ tmo_elab = $(SYN_EXE) --no-guess lint --top $(2) --rules chip --no-latches --lan
 # $(call tmo_synth,FILELIST,TOP,PARAMS,OUT_DIR,KEEP,STAGES)
 # KEEP names modules that stay apart in the netlist, for area per module.
 # STAGES, when given, is a folder for the stage files of an equivalence proof.
-# Settings come from syn/asap7.mk. The summary takes the layout estimate
+# Settings come from syn/asap7.mk, SYNTH_AIM among them, the share of the
+# period that the estimate after layout must meet. The summary takes the layout estimate
 # (FLOW-040) from the log beside the ideal-clock figures of the script.
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT  ?= medium
@@ -69,7 +70,7 @@ tmo_synth = mkdir -p $(4) && \
   TMO_LIBS='$(WC_LIB_FILES)' TMO_DONT_USE='$(DONT_USE_CELLS)' \
   TMO_TIEHI='$(TIEHI_CELL_AND_PORT)' TMO_TIELO='$(TIELO_CELL_AND_PORT)' \
   TMO_SDC='$(SDC_FILE)' TMO_PERIOD='$(CLOCK_PERIOD)' TMO_THREADS='$(SYNTH_THREADS)' \
-  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' TMO_STAGES='$(6)' \
+  TMO_EFFORT='$(SYNTH_EFFORT)' TMO_AIM='$(SYNTH_AIM)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' TMO_STAGES='$(6)' \
   $(SYN_EXE) $(TOOLS_DIR)synth.tcl > $(4)/synth.log 2>&1 \
   || { tail -n 40 $(4)/synth.log; echo "synth: failed, log in $(4)/synth.log"; exit 1; } ; \
   { echo; sed -n -E \
