@@ -34,6 +34,12 @@ DONT_USE_CELLS      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 TIEHI_CELL_AND_PORT := TIEHIx1_ASAP7_75t_R H
 TIELO_CELL_AND_PORT := TIELOx1_ASAP7_75t_R L
 
+# SYNTHESIS
+# Synthesis trades any slack of its estimate after layout for area, which
+# left the ideal-clock paths of the full build 236 to 251 ps short. Aiming
+# the estimate at 92% of the period keeps that margin in the netlist.
+SYNTH_AIM ?= 0.92
+
 # DESIGN
 DESIGN_NAME  := tmo_dpd
 SDC_FILE     := $(TMO_ROOT)/syn/tmo_dpd.sdc
