@@ -435,6 +435,40 @@ tmo_bfg alone, third step       +21.5 ps   +97 ps   90,810    14,614    13,632
 Each row is ``make synth-unit SYNTH_UNIT=tmo_bfg`` on the tree named. The
 full build was not synthesized again after this step.
 
+Aim of the layout estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis builds for the period only until its estimate after layout meets
+it, and then trades what is left for area. With the estimate aimed at the
+whole period, the merged tree of the three steps above (tmo_bfg, tmo_aln
+and tmo_lms_core) missed by 251.0 ps with an ideal clock while its estimate
+met the clock by 2 ps, so the paths that were mended handed their slack to
+others. ``SYNTH_AIM`` in ``syn/asap7.mk`` now aims the estimate at 92% of the
+period, for ``make synth``, ``make synth-unit``, ``make gls`` and the
+synthesis of every ``make pnr`` unit. The period and the constraints are
+unchanged.
+
+==================================== ========== ======== ======= ========= ==========
+Run                                  Unrepaired Estimate Cells   Registers Area (um2)
+==================================== ========== ======== ======= ========= ==========
+full build, aim 100%                 -251.0 ps  +2 ps    802,413 134,959   136,918
+full build, aim 92%                  +1.2 ps    +190 ps  809,656 134,959   137,567
+tmo_bfg alone, aim 92%               +55.2 ps   +199 ps  90,430  14,614    13,615
+tmo_cnv alone, aim 92%               -32.9 ps   +257 ps  327,117 46,440    50,469
+tmo_aln alone, aim 92%               +47.9 ps   +168 ps  85,637  12,233    12,146
+tmo_lms_core alone, aim 92%          +123.8 ps  +146 ps  290,865 54,044    43,909
+==================================== ========== ======== ======= ========= ==========
+
+The full build rows are ``make synth`` and the others ``make synth-unit
+SYNTH_UNIT=<unit>``. The 92% rows are of the final tree. The 100% row is of
+the tree just before it, whose alignment products had their own copy of the
+Booth rows that they now take from tmo_bfg, with the same logic. The aim costs 0.9% of cells and
+0.5% of area on the full build. tmo_cnv alone misses only on paths from its
+input port ``bfg_terms_s18``, whose budget in a build of the unit alone is a
+third of the period, while in the full build that port is a register of
+tmo_bfg. The layouts of ``make pnr`` in the README were made before the aim
+was set, so their synthesis aimed at the whole period.
+
 Gate-level simulation
 ---------------------
 
@@ -663,7 +697,7 @@ there. The time on an idle CI machine has not been measured.
 Layout
 ------
 
-The full build has 793,065 cells (``make synth``), far above the 40,000
+The full build has 809,656 cells (``make synth``), far above the 40,000
 cells at which the requirements allow layout unit by unit, so we lay it out
 that way. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 
