@@ -528,17 +528,18 @@ cannot show a read of RAM data in a clock where a real macro would no
 longer hold it.
 
 Measured by ``make gls`` on the netlist of the full build of this release
-(792,095 cells, 123,666 registers), three runs at a time, on the shared
-8-core machine beside a CI run:
+(809,656 cells, 134,959 registers, synthesized with the estimate aimed at
+92% of the period), three runs at a time, on the shared 8-core machine
+beside a CI run:
 
 ============== ======= ====== ======= =======
 Run            Clocks  Result Seconds Peak MB
 ============== ======= ====== ======= =======
-``compile``    0       pass   19      948
-``xstart``     570     pass   22      1,122
-``xstart_rtl`` 570     pass   8       292
-``latency``    2,418   pass   154     1,545
-``random``     40,564  pass   482     1,615
+``compile``    0       pass   24      958
+``xstart``     570     pass   30      1,072
+``xstart_rtl`` 570     pass   11      381
+``latency``    2,418   pass   156     1,505
+``random``     40,564  pass   622     1,561
 ============== ======= ====== ======= =======
 
 On an earlier netlist (790,539 cells) with the machine less loaded, the
