@@ -369,10 +369,11 @@ cross-term Verilator build was killed for lack of memory in ``make
 test_unit_lms_core``, so that build and run were repeated alone with the
 target's command. The top-level tests adp_passes,
 adp_revert, adp_own, adp_abort and adp_norm passed in the simulator. The
-closed loop of ``make adapt`` and the top-level tests in Verilator were not
-run on it.
+closed loop of ``make adapt`` and the top-level tests in Verilator passed
+later on the merged tree, in the run of ``make test`` in CI (``closed-loop``
+and ``test_tb``), with the same adaptation figures as before.
 
-============================ ========== ========= ======= ========= ===
+============================ ========== ========= ======= ========= ==========
 Run                          Unrepaired Estimate  Cells   Registers Area (um2)
 ============================ ========== ========= ======= ========= ==========
 tmo_lms_core, at the start   -96.8 ps   +30 ps    281,823 47,661    40,892
