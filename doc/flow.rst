@@ -1089,7 +1089,10 @@ measured.
 Run time
 ~~~~~~~~
 
-A clean run of ``.ci/run`` took 68 minutes on the 8-core machine before the
+A clean run of ``.ci/run`` on this tree took 5,056 s on the 8-core machine,
+beside synthesis, gate-level and long-run jobs: lint, test and elab 3,448 s,
+coverage 1,430 s with formal (434 s) beside it, and mutants 178 s. A clean
+run took 68 minutes before the
 parts were overlapped and the builds below were trimmed (lint, test and elab
 38, coverage 12 to 15, formal 6, mutants 9 to 10). We then measured the
 parts on the same machine, shared with other work at a load average of 15
