@@ -68,78 +68,37 @@ module tmo_aln_wmul (
   end
 
   // PRODUCT ORDER
-  // Digit pairs (a, b) in the order (0,0) (1,0) (0,1) (2,0) (1,1) (2,1).
-  reg [1:0] a_sel;
-  reg       b_sel;
+  // Digit pairs {a, b} in the order (0,0) (1,0) (0,1) (2,0) (1,1) (2,1).
+  function [2:0] product_order;
+    input [STEP_W-1:0] order_step;
+    begin
+      case (order_step)
+        4'd0: product_order = {2'd0, 1'b0};
+        4'd1: product_order = {2'd1, 1'b0};
+        4'd2: product_order = {2'd0, 1'b1};
+        4'd3: product_order = {2'd2, 1'b0};
+        4'd4: product_order = {2'd1, 1'b1};
+        default: product_order = {2'd2, 1'b1};
+      endcase
+    end
+  endfunction
 
-  always @* begin
-    case (step)
-      4'd0: begin
-        a_sel = 2'd0;
-        b_sel = 1'b0;
-      end
-      4'd1: begin
-        a_sel = 2'd1;
-        b_sel = 1'b0;
-      end
-      4'd2: begin
-        a_sel = 2'd0;
-        b_sel = 1'b1;
-      end
-      4'd3: begin
-        a_sel = 2'd2;
-        b_sel = 1'b0;
-      end
-      4'd4: begin
-        a_sel = 2'd1;
-        b_sel = 1'b1;
-      end
-      default: begin
-        a_sel = 2'd2;
-        b_sel = 1'b1;
-      end
-    endcase
-  end
+  wire [1:0] a_sel;
+  wire       b_sel;
+
+  assign {a_sel, b_sel} = product_order(step);
 
   // DIGITS OF THE NEXT CLOCK
   // The digits are chosen a clock ahead from the next step and operands, so
   // the decode and the select stay out of the multiply stage.
-  reg [1:0] a_sel_next;
-  reg b_sel_next;
-
   wire [STEP_W-1:0] step_next = (aln_clear | wmul_start) ? {STEP_W{1'b0}} :
                                 run ? step + ONE_STEP : step;
   wire [A_DIGS*DIG_W-1:0] a_next = wmul_start ? wmul_a : a_reg;
   wire [B_DIGS*DIG_W-1:0] b_next = wmul_start ? wmul_b : b_reg;
+  wire [1:0] a_sel_next;
+  wire b_sel_next;
 
-  always @* begin
-    case (step_next)
-      4'd0: begin
-        a_sel_next = 2'd0;
-        b_sel_next = 1'b0;
-      end
-      4'd1: begin
-        a_sel_next = 2'd1;
-        b_sel_next = 1'b0;
-      end
-      4'd2: begin
-        a_sel_next = 2'd0;
-        b_sel_next = 1'b1;
-      end
-      4'd3: begin
-        a_sel_next = 2'd2;
-        b_sel_next = 1'b0;
-      end
-      4'd4: begin
-        a_sel_next = 2'd1;
-        b_sel_next = 1'b1;
-      end
-      default: begin
-        a_sel_next = 2'd2;
-        b_sel_next = 1'b1;
-      end
-    endcase
-  end
+  assign {a_sel_next, b_sel_next} = product_order(step_next);
 
   reg [DIG_W-1:0] a_digit;
   reg [DIG_W-1:0] b_digit;
