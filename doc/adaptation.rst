@@ -89,9 +89,10 @@ Start
 ~~~~~
 
 Arming loads the start index S (64 bits) and compares it with C, the value
-of ``in_count`` in the clock of the arm pulse. When ``d(S, C) < 0`` (the
-distance of ``doc/spec.rst``) the start is already behind, and the run ends
-with CAP_ERROR. The comparison may take a few clocks. A match in that time
+of ``in_count`` in the clock of the arm pulse (Start and abort gives that
+clock for a single-block start). When ``d(S, C) < 0`` (the distance of
+``doc/spec.rst``) the start is already behind, and the run ends with
+CAP_ERROR. The comparison may take a few clocks. A match in that time
 is only possible when S is ahead, so the outcome does not depend on it. A
 start found behind gives CAP_ERROR alone, even when a validity condition is
 seen while it is compared.
@@ -673,9 +674,10 @@ Push
 In continuous mode tmo_lms then requests ``eng_push_bank = 1 - bank(S)``,
 ``eng_push_revert = 0`` and ``eng_push_idx = I``, where ``I = in_count +
 max(SWAP_LEAD, 128)`` is held with the request. The request is held until
-``in_eng_push_done``. When the push is accepted the engine raises ADP_DONE
-and arms the next capture with S = I, so the next block starts where the new
-bank does. A rejection halts the engine with reason PUSH.
+``in_eng_push_done``. When the push is accepted the engine arms the next
+capture with S = I, so the next block starts where the new bank does, and
+raises ADP_DONE if it is the candidate's first accepted push. A rejection
+halts the engine with reason PUSH.
 
 A count-moving sync makes I meaningless, and tmo_in cancels an engine push
 in check without a verdict when one arrives. ``in_ev_sync_moved`` is high in
@@ -717,9 +719,13 @@ Start and abort
 A write to ADP_CTRL that sets ENABLE while the engine is idle or halted is a
 start. The start is refused, with SLVERR and ADP_REFUSED and no change to any
 register, unless ``in_swq_count = 0``, ``in_push_busy = 0`` and
-``in_draining = 0``. An accepted start clears the halt state and reason,
-every flag of ADP_STATUS (bits 9 to 11, V_SAT and C_SAT) and the last
-rejection reason, so that ADP_STATUS describes the new run alone. The
+``in_draining = 0``. A start whose ADP_CTRL write is accepted at edge e is
+decided on the queue, the push check and the drain after edge e, and a
+single-block start arms in the clock after edge e+2 and compares CAP_START
+with the count after that edge. A window read accepted at e or e-1 goes first
+and delays both by up to two clocks. An accepted start clears the halt state
+and reason, every flag of ADP_STATUS (bits 9 to 11, V_SAT and C_SAT) and the
+last rejection reason, so that ADP_STATUS describes the new run alone. The
 rejection counters keep counting. The start also copies CONT, and sets
 ``adp_busy`` from the clock in which ``adp_ack`` answers the write. The engine copies every other setting when it arms a
 capture, so a setting written while it is busy applies from the next block.
@@ -784,12 +790,15 @@ Events
 ========= ======== =========================================================
 Event     Bit      Raised for one clock when
 ========= ======== =========================================================
-DONE      0        a candidate is written (single) or its push is accepted
+DONE      0        a candidate is written (single) or its first push is
+                   accepted
 REFUSED   1        a start is refused
 HALTED    2        the engine halts
 REJECTED  3        a block is rejected
 CAP_ERROR 4        a start index was behind the count
 ========= ======== =========================================================
+
+Pushing the same swap again after a sync raises no second DONE.
 
 Targets and prototype
 ---------------------
@@ -1151,9 +1160,12 @@ Offset Name            Type Reset        Fields
 ====== =============== ==== ============ =======================================================
 
 The state field uses IDLE 0, ARMED 1, CAPTURE 2, ALIGN 3, PREPASS 4, WHITEN
-5, LMS 6, WRITE 7, PUSH 8, REVERT 9 and HALTED 10. The result registers hold
-the values of the last block that reached them. The rejection counters are 32
-bits, stop at 2^32 - 1 and are cleared by any write.
+5, LMS 6, WRITE 7, PUSH 8, REVERT 9 and HALTED 10. A result register takes
+its value when the phase that forms it ends, so a capture rejection (codes 1
+to 8) changes none, POWER sets PWR alone, PEAK also COARSE_LAG and GAIN also
+DELAY, and a block that passes alignment also GINV_RE and GINV_IM. The
+rejection counters are 32 bits, stop at 2^32 - 1 and are cleared by any
+write.
 
 Ports
 -----

@@ -57,9 +57,10 @@ Lint
 
 Any warning fails lint. Waivers are kept in ``rtl/lint/``, each with its
 reason: ``verilator.vlt`` for Verilator, ``slang.f`` for slang and
-``verible.rules`` for Verible. No waiver is written inside the RTL. The
-format check uses Verible's default settings, so a file passes once
-``verible-verilog-format --inplace`` has been run on it.
+``verible.rules`` for Verible. The UNUSEDSIGNAL waivers of Verilator for a
+few unused bits sit in the RTL beside the signals they cover, each with its
+reason. The format check uses Verible's default settings, so a file passes
+once ``verible-verilog-format --inplace`` has been run on it.
 
 Tests
 -----

@@ -57,8 +57,8 @@ Stream timing
   so a push is answered even while such syncs keep arriving. A sync in a
   clock without an accepted beat is held and applies to the next beat. The beat
   that a sync applies to gives lane 0 the SYNC_LOAD value.
-* The ready outputs are low in reset and rise in the clock after the
-  synchronized release. They never fall outside reset.
+* The ready outputs are low in reset and are first high after the third
+  rising edge of clk at which rst_n is high. They never fall outside reset.
 
 AXI4-Lite
 ~~~~~~~~~
@@ -75,7 +75,9 @@ edge as a write to the same address returns the value before the write. A
 coefficient write accepted at edge e is therefore seen by reads accepted from
 edge e+1 on. STATUS, SWAP_STATUS and the saturation counters follow their
 events by at most two clocks, so a read accepted within two clocks of an
-event may show the state before or after it. Reserved addresses read as zero and ignore writes, with OKAY.
+event may show the state before or after it. For a beat accepted at edge t
+the saturation event is edge t+16 (SAT_BFG), t+27 (SAT_CNV) or t+31
+(SAT_OUT). Reserved addresses read as zero and ignore writes, with OKAY.
 
 WSTRB applies byte by byte to every read-write register and to STATUS. A
 write to an action register (SWAP_PUSH, SWAP_CTRL, the counters and the
@@ -160,6 +162,10 @@ Bit Name             Set when
 11  BLK_REJECTED     a capture block was rejected
 12  CAP_ERROR        a capture start index was already behind
 === ================ =========================================================
+
+ADP_DONE is set once for each candidate: when it is written in single-block
+mode, or when its first push is accepted in continuous mode. Pushing the same
+swap again after a sync sets no second ADP_DONE.
 
 Writing one clears a bit. ``irq`` is high while ``STATUS & IRQ_EN`` is not
 zero. It follows a change of either register by at most two clocks.

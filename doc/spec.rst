@@ -157,7 +157,7 @@ Stage 17 forms the tap-0 products ``x(n) * P_k(n)`` (I and Q separately,
 S16 x U18) and the cross products ``x(n-2) * P_k(n-2-l)`` from the sample and
 envelope histories. Stage 18 saturates::
 
-    b_k = sat_S18( (x * P_k) >> 17 )       k >= 1, each component
+    b_k = sat_S18( (x * P_k) >>> 17 )      k >= 1, each component
     b_0 = x << 2
 
 and forms the data-side sum ``g = b_re + b_im`` (S19). An aligned term at tap
@@ -524,11 +524,13 @@ the register reset values, so the block leaves reset as a pass-through
 (TX_EN set, zero coefficients, gain one) with an empty queue and count zero.
 Until the synchronized release no port accepts a transfer:
 ``s_axis_tx_tready``, ``s_axis_obs_tready``, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are low, and they rise in the clock
-after the release. Beats in the pipeline when reset is asserted are lost and
-``m_axis_tx_tvalid`` is low until new beats come through. An AXI4-Lite
-transaction in flight is abandoned. Clearing the adaptation enable acts as
-the engine's own reset and leaves the transmit path and the banks alone.
+``s_axil_wready`` and ``s_axil_arready`` are low. The ready outputs are
+first high after the third rising edge of clk at which ``rst_n`` is high
+(AWREADY and WREADY also wait for both valids). Beats in the pipeline when
+reset is asserted are lost and ``m_axis_tx_tvalid`` is low until new beats
+come through. An AXI4-Lite transaction in flight is abandoned. Clearing the
+adaptation enable acts as the engine's own reset and leaves the transmit path
+and the banks alone.
 
 Build options
 -------------
