@@ -468,8 +468,9 @@ Booth rows that they now take from tmo_bfg, with the same logic. The aim costs 0
 0.5% of area on the full build. tmo_cnv alone misses only on paths from its
 input port ``bfg_terms_s18``, whose budget in a build of the unit alone is a
 third of the period, while in the full build that port is a register of
-tmo_bfg. The layouts of ``make pnr`` in the README were made before the aim
-was set, so their synthesis aimed at the whole period.
+tmo_bfg. Of the layouts of ``make pnr`` in the README, only those of
+``tmo_aln_wmul``, ``tmo_aln_farrow`` and ``tmo_aln_corr3`` were made with
+the aim set. The synthesis of the others aimed at the whole period.
 
 Gate-level simulation
 ---------------------
@@ -769,10 +770,10 @@ unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
 density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
 ``make pnr`` lays out one unit at a time, and each flow takes three threads
-(``PNR_THREADS``). With two units at a time, under a load of 17 to 27 from
-other work, one unit's layout took 98 to 456 seconds (the table's last
-column), synthesis and the proof up to 36 and 50 seconds more, and all 27
-units 96 minutes of run time (``make pnr-<unit>``).
+(``PNR_THREADS``). One unit's layout took 21 to 2,015 seconds (the last
+column of the README's table, ``make pnr-<unit>``), the short ones with the
+machine nearly idle and the long ones under a load of up to 70 from other
+work, and synthesis and the proof up to 36 and 50 seconds more.
 
 The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
 sit between its sequencer and its multiplier array and have 7,261, 8,050 and
