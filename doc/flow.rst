@@ -770,10 +770,11 @@ unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
 density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
 ``make pnr`` lays out one unit at a time, and each flow takes three threads
-(``PNR_THREADS``). One unit's layout took 21 to 2,015 seconds (the last
-column of the README's table, ``make pnr-<unit>``), the short ones with the
-machine nearly idle and the long ones under a load of up to 70 from other
-work, and synthesis and the proof up to 36 and 50 seconds more.
+(``PNR_THREADS``). One unit's layout took 21 to 30 seconds with the
+machine nearly idle (three units) and 90 to 2,015 seconds under a load of
+about 20 to 70 from other work (the others), as the last column of the
+README's table gives (``make pnr-<unit>``), and synthesis and the proof up
+to 36 and 50 seconds more.
 
 The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
 sit between its sequencer and its multiplier array and have 7,261, 8,050 and
