@@ -65,6 +65,15 @@ foreach param [env_or TMO_PARAMS ""] {
 foreach define [env_or TMO_DEFINES ""] {
   lappend read_args -define $define
 }
+# Sub-units left as black boxes, named by their parameters as the reference
+# of tmo_ref names them
+set boxes [env_or TMO_BLACKBOX ""]
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
+if {$boxes ne ""} {
+  lappend read_args -boxes_by_parameters
+}
 read_rtl {*}$read_args {*}$sources
 if {$keep ne ""} {
   set_keep_hierarchy $keep

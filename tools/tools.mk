@@ -57,9 +57,11 @@ tmo_elab = $(SYN_EXE) --no-guess lint --top $(2) --rules chip --no-latches --lan
   || { cat $(4); echo "elab: $(2) $(3) failed, log in $(4)"; exit 1; }
 
 # SYNTHESIS
-# $(call tmo_synth,FILELIST,TOP,PARAMS,OUT_DIR,KEEP,STAGES)
+# $(call tmo_synth,FILELIST,TOP,PARAMS,OUT_DIR,KEEP,STAGES,BOXES)
 # KEEP names modules that stay apart in the netlist, for area per module.
 # STAGES, when given, is a folder for the stage files of an equivalence proof.
+# BOXES names modules left as black boxes, each set of parameters a box of
+# its own (name__hash, as tmo_ref writes them).
 # Settings come from syn/asap7.mk, SYNTH_AIM among them, the share of the
 # period that the estimate after layout must meet. The summary takes the layout estimate
 # (FLOW-040) from the log beside the ideal-clock figures of the script.
@@ -71,6 +73,7 @@ tmo_synth = mkdir -p $(4) && \
   TMO_TIEHI='$(TIEHI_CELL_AND_PORT)' TMO_TIELO='$(TIELO_CELL_AND_PORT)' \
   TMO_SDC='$(SDC_FILE)' TMO_PERIOD='$(CLOCK_PERIOD)' TMO_THREADS='$(SYNTH_THREADS)' \
   TMO_EFFORT='$(SYNTH_EFFORT)' TMO_AIM='$(SYNTH_AIM)' TMO_KEEP='$(5)' TMO_DEFINES='$(SYNTH_DEFINES)' TMO_STAGES='$(6)' \
+  TMO_BLACKBOX='$(7)' \
   $(SYN_EXE) $(TOOLS_DIR)synth.tcl > $(4)/synth.log 2>&1 \
   || { tail -n 40 $(4)/synth.log; echo "synth: failed, log in $(4)/synth.log"; exit 1; } ; \
   { echo; sed -n -E \
@@ -86,21 +89,25 @@ tmo_check_tools = for tool in $(TMO_TOOLS); do \
   done; test -z "$$missing"
 
 # EQUIVALENCE REFERENCE
-# $(call tmo_ref,FILELIST,TOP,PARAMS,OUT_DIR,LIBS)
+# $(call tmo_ref,FILELIST,TOP,PARAMS,OUT_DIR,LIBS,BOXES)
 # The RTL as one flat module of word-level cells. Cells of LIBS (the RAM
-# macros) stay boxes, so the proof compares them at their pins.
+# macros) and the modules of BOXES stay boxes, so the proof compares them at
+# their pins. OUT_DIR/ref.v.boxes gets the ports of every box.
 tmo_ref = mkdir -p $(4) && $(SYN_EXE) ref --top $(2) $(addprefix -G ,$(3)) \
-  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix --lib ,$(5)) -F $(1) \
+  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix --lib ,$(5)) \
+  $(addprefix --blackbox ,$(6)) $(if $(strip $(6)),--boxes-by-parameters) -F $(1) \
   -o $(4)/ref.v --findings $(4)/ref.findings > $(4)/ref.log 2>&1 \
   || { tail -n 20 $(4)/ref.log; echo "ref: $(2) failed, log in $(4)/ref.log"; exit 1; }
 
 # LAYOUT
 # $(call tmo_pnr,CONFIG,WORK_DIR,TARGETS,VARIABLES)
 # The stock flow with the router as its OpenROAD. VARIABLES are extra
-# make variables for the flow (the unit, its netlist and its die).
+# make variables for the flow (the unit, its netlist and its die). The flow
+# runs its steps one at a time (-j1) even under make -j, whose parallel jobs
+# would start steps that its rules do not order.
 PNR_FLOW_HOME ?= $(FLOW_HOME)
 PNR_THREADS   ?= 3
-tmo_pnr = $(MAKE) --no-print-directory -f $(PNR_FLOW_HOME)/Makefile \
+tmo_pnr = $(MAKE) --no-print-directory -j1 -f $(PNR_FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(1) WORK_HOME=$(2) FLOW_HOME=$(PNR_FLOW_HOME) \
   OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_THREADS) $(4) $(3)
 
