@@ -33,6 +33,8 @@ BC_LIB_FILES    := $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 DONT_USE_CELLS      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 TIEHI_CELL_AND_PORT := TIEHIx1_ASAP7_75t_R H
 TIELO_CELL_AND_PORT := TIELOx1_ASAP7_75t_R L
+# The buffer that joins a port of a layout shell to another port's net
+BUFFER_CELL_AND_PORTS := BUFx2_ASAP7_75t_R A Y
 
 # SYNTHESIS
 # Synthesis trades any slack of its estimate after layout for area, which

@@ -31,6 +31,12 @@ export PLACE_DENSITY    ?= $(TMO_UNIT_DENSITY)
 # Empty but for units with more port bits than the die edge holds at every
 # second track.
 export PLACE_PINS_ARGS = $(TMO_UNIT_PLACE_PINS_ARGS)
+# The platform's pin layers (M4 and M5), with more for a unit whose ports
+# outnumber what two layers hold along the edge of a die of its cells' size
+ifneq ($(strip $(TMO_UNIT_PIN_LAYERS_H)),)
+export IO_PLACER_H = $(TMO_UNIT_PIN_LAYERS_H)
+export IO_PLACER_V = $(TMO_UNIT_PIN_LAYERS_V)
+endif
 
 # HOLD REPAIR
 # Empty but for units whose hold repair needs more buffers than the flow's
