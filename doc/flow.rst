@@ -455,22 +455,30 @@ Run                                  Unrepaired Estimate Cells   Registers Area 
 ==================================== ========== ======== ======= ========= ==========
 full build, aim 100%                 -251.0 ps  +2 ps    802,413 134,959   136,918
 full build, aim 92%                  +1.2 ps    +190 ps  809,656 134,959   137,567
+full build, aim 92%, present tree    -158.8 ps  +166 ps  808,289 134,959   137,412
 tmo_bfg alone, aim 92%               +55.2 ps   +199 ps  90,430  14,614    13,615
 tmo_cnv alone, aim 92%               -32.9 ps   +257 ps  327,117 46,440    50,469
 tmo_aln alone, aim 92%               +47.9 ps   +168 ps  85,637  12,233    12,146
+tmo_aln alone, aim 92%, present tree +16.0 ps   +137 ps  85,352  12,233    12,099
 tmo_lms_core alone, aim 92%          +123.8 ps  +146 ps  290,865 54,044    43,909
 ==================================== ========== ======== ======= ========= ==========
 
 The full build rows are ``make synth`` and the others ``make synth-unit
-SYNTH_UNIT=<unit>``. The 92% rows are of the final tree. The 100% row is of
-the tree just before it, whose alignment products had their own copy of the
+SYNTH_UNIT=<unit>``. The 92% rows are of the tree before the last RTL change,
+and the rows marked present tree of the tree after it. That change touched
+only tmo_aln_wmul, whose product-order table it wrote once as a function,
+with the same logic, and tmo_bfg, tmo_cnv and tmo_lms_core alone were not
+synthesized again after it. Yet the full build went from +1.2 ps to
+-158.8 ps with an ideal clock, now on paths from the input port
+``s_axis_tx_tvalid`` into the swap queue of tmo_in (see the README's known
+issues), so the margin that the aim leaves is not stable. The 100% row is of
+the tree before the 92% rows, whose alignment products had their own copy of the
 Booth rows that they now take from tmo_bfg, with the same logic. The aim costs 0.9% of cells and
 0.5% of area on the full build. tmo_cnv alone misses only on paths from its
 input port ``bfg_terms_s18``, whose budget in a build of the unit alone is a
 third of the period, while in the full build that port is a register of
-tmo_bfg. Of the layouts of ``make pnr`` in the README, only those of
-``tmo_aln_wmul``, ``tmo_aln_farrow`` and ``tmo_aln_corr3`` were made with
-the aim set. The synthesis of the others aimed at the whole period.
+tmo_bfg. Every layout of ``make pnr`` in the README was synthesized with
+the aim set.
 
 Gate-level simulation
 ---------------------
@@ -531,23 +539,26 @@ cannot show a read of RAM data in a clock where a real macro would no
 longer hold it.
 
 Measured by ``make gls`` on the netlist of the full build of this release
-(809,656 cells, 134,959 registers, synthesized with the estimate aimed at
-92% of the period), three runs at a time, on the shared 8-core machine
-beside a CI run:
+(808,289 cells, 134,959 registers, synthesized with the estimate aimed at
+92% of the period, by ``make synth`` on a clean clone), three runs at a
+time, on the 8-core machine beside a ``make pnr`` run:
 
 ============== ======= ====== ======= =======
 Run            Clocks  Result Seconds Peak MB
 ============== ======= ====== ======= =======
-``compile``    0       pass   24      958
-``xstart``     570     pass   30      1,072
-``xstart_rtl`` 570     pass   11      381
-``latency``    2,418   pass   156     1,505
-``random``     40,564  pass   622     1,561
+``compile``    0       pass   4       946
+``xstart``     570     pass   4       1,085
+``xstart_rtl`` 570     pass   2       382
+``latency``    2,418   pass   20      1,485
+``random``     40,564  pass   67      1,634
 ============== ======= ====== ======= =======
 
-On an earlier netlist (790,539 cells) with the machine less loaded, the
-whole target took 233 seconds with the netlist in place, and random 212.
-Synthesis of a missing netlist, made by ``make gls-netlist`` into a new
+The whole target took 70 seconds with the netlist in place. On the netlist
+before the last change to tmo_aln_wmul (809,656 cells), beside a CI run,
+random took 622 seconds.
+
+On an earlier netlist (790,539 cells) the whole target took 233 seconds
+with the netlist in place, and random 212. Synthesis of a missing netlist, made by ``make gls-netlist`` into a new
 folder (``GLS_NETLIST``) with ``SYNTH_THREADS=3``, took 394 seconds and
 2.8 GB and gave the same cell and register counts. ``make gls-compile`` on
 its own took 7 seconds and 922 MB. Neither the simulator's Verilator-compatible mode nor the netlist
@@ -701,12 +712,14 @@ there. The time on an idle CI machine has not been measured.
 Layout
 ------
 
-The full build has 809,656 cells (``make synth``), far above the 40,000
+The full build has 808,289 cells (``make synth``), far above the 40,000
 cells at which the requirements allow layout unit by unit, so we lay it out
 that way. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 
 * synthesis of the unit alone at the slow corner, with the stage files that
   guide the equivalence proof;
+* for a shell (see Shells below), the cut of the netlist and of the proof's
+  reference at the pins of its sub-units;
 * the stock OpenROAD flow on ASAP7, from the synthesized netlist to the final
   layout, with the router standing in for OpenROAD;
 * a report script (``syn/pnr_report.tcl``) that loads the final layout,
@@ -716,7 +729,9 @@ that way. ``make pnr`` runs, for each unit in ``PNR_UNITS``:
 The flow's settings are in ``syn/config.mk`` under the flow's own variable
 names, and the make rules in ``syn/pnr.mk``. The constraints are those of
 ``syn/tmo_dpd.sdc``, which every unit shares with the full build. Layout is
-not part of CI.
+not part of CI. ``make pnr`` lays out the units one after another, and
+``make -jN pnr`` lays out N at a time. The flow inside each runs its own steps
+one at a time in both cases.
 
 Units
 ~~~~~
@@ -737,7 +752,10 @@ Units
 * the sub-units of ``tmo_lms_core``: ``tmo_lms_pre``, ``tmo_lms_ldl``,
   ``tmo_lms_dc`` and ``tmo_lms_mul`` with 16 of its 64 units, and the parts
   of ``tmo_lms_mac``: ``tmo_lms_upd`` (three terms), ``tmo_lms_pred`` and
-  ``tmo_lms_wsum`` (six products).
+  ``tmo_lms_wsum`` (six products);
+* the shells of ``tmo_dpd``, ``tmo_adp``, ``tmo_aln``, ``tmo_bfg`` (two
+  lanes), ``tmo_cnv``, ``tmo_lms_core`` and ``tmo_lms_mac``, each named
+  ``<unit>_shell``.
 
 Each unit takes the parameters of its instance in the full build, or of its
 largest instance where there are several. A unit is shrunk only where it is
@@ -754,13 +772,62 @@ above 40,000 cells, and only to a size that keeps every kind of path it has:
   its operand registers, a product and a register, and share nothing, so
   16 of them stand for the rest.
 
-``tmo_lms_core`` (284,773 cells) and ``tmo_lms_mac`` (114,316 cells, both by
+``tmo_lms_core`` (290,865 cells) and ``tmo_lms_mac`` (114,316 cells, both by
 ``make synth-unit``) have no parameter that shrinks them and keeps their
-structure, so they are laid out as their parts. Note that the logic of
-``tmo_aln``, ``tmo_lms``, ``tmo_lms_core`` and ``tmo_lms_mac`` outside these
-sub-units, the two operand FIFOs of ``tmo_lms_core``, the other slices and
-the final adds and rounding of ``tmo_cnv`` (stages 25 to 27), and the
-histories of ``tmo_bfg`` outside its lanes are not laid out by any target.
+structure, so they are laid out as their parts and their shells. The
+slice of eight terms stands for the twelve slices of ``tmo_cnv`` (six a lane,
+of eight terms or fewer), the update of three terms and the weighted sum of
+six products for the smaller instances of their modules, one lane of
+``tmo_bfg`` for its three (two at the top, one in ``tmo_lms_core``), and the
+shell of the two-lane ``tmo_bfg`` for that of the one-lane one. ``tmo_lms``
+holds no cell of its own, only wires between its sub-units, so it has no
+shell. Only the full build is laid out.
+
+Shells
+~~~~~~
+
+A unit laid out as its parts also holds logic outside them: the reset
+synchronizer of the top, the glue of ``tmo_adp``, the sequencing of
+``tmo_aln``, the histories and cross-term operands of ``tmo_bfg``, the final
+adds and rounding of ``tmo_cnv`` (stages 25 to 27), the operand FIFOs of
+``tmo_lms_core`` and the operand steering of ``tmo_lms_mac``. Its shell is
+that logic alone, laid out as a unit of its own:
+
+* Synthesis reads the unit with the modules of ``PNR_BOXES_<unit>`` as black
+  boxes, one box for each set of parameters, and the proof's reference is
+  written with the same boxes.
+* ``syn/pnr_cut.py``, run in Yosys, turns every pin of every box into a port
+  of the shell, an input pin into an output and an output pin into an input,
+  and drops the boxes' clock pins. A port whose every bit is a bit of an input
+  or a constant is only a wire, such as a bus from one sub-unit to the next
+  or a top-level port that goes straight to a sub-unit. It is left out of the
+  layout, and an input that then feeds nothing goes too. An output that
+  shares its net with an input or with another output gets a buffer, since
+  neither the layout nor the proof reads an alias of two ports.
+* The shell is laid out, timed and reported as any unit, and its ports get
+  the same budgets, a third of the period on each side.
+* Before the proof, ``syn/pnr_cut.py`` puts the ports that were left out back
+  on the routed netlist as the same wires, and cuts the reference at the same
+  pins. The proof then compares every pin of every box and every port of the
+  unit. On the shell of ``tmo_aln``, a routed netlist with two of those wires
+  swapped was shown not equal (exit 1).
+
+A shell has few cells and many ports, because it sits between sub-units
+with wide buses: 1,573 cells and 1,636 port bits in ``tmo_aln``, 21,697 and
+21,684 in ``tmo_lms_mac`` (synthesis, and the cut's log). Its die is sized by
+its edge, not by its cells, so the shells are placed at core utilizations of
+1% to 10% (``PNR_UTILIZATION_<unit>``), those of ``tmo_bfg``,
+``tmo_lms_core`` and ``tmo_lms_mac`` with a pin on every track, and that of
+``tmo_lms_mac`` with its pins on M4 to M7 (``PNR_PIN_LAYERS_H_<unit>`` and
+``PNR_PIN_LAYERS_V_<unit>``). On M4 and M5 alone (a first attempt, ``make
+pnr-tmo_lms_mac_shell`` with the flow's own hold repair) its core was 378 um
+on a side, its clock tree nine levels deep (228 ps at the fast corner), and the
+hold buffers that its input bits then needed lay on the nets that also
+carry its paths from input to output, which met setup by 0.7 ps and missed
+hold by 71.4 ps at the fast corner. With four pin layers its core is 189 um
+on a side. The shell of ``tmo_cnv`` with a pin on every track had 826 cut
+spacing violations on V3 at its left edge, so its pins keep every second
+track on a die of 1.5% utilization.
 
 ``tmo_cap`` holds the four capture RAMs, each a ``fakeram7_2048x39`` macro of
 the platform, whose LEF and Liberty the flow reads only for that unit. The
@@ -867,6 +934,9 @@ Folder or file      Contents
 =================== ==========================================================
 ``synth/``          the unit's netlist, synthesis reports and stage files
 ``ref/``            the RTL written flat for the proof
+``cut/``            a shell's netlist (``shell.v``), the ports left out
+                    (``record.json``), its reference (``ref/``), its routed
+                    netlist with those ports back (``routed.v``) and the log
 ``flow/``           the flow's ``results/``, ``reports/`` and ``logs/``
 ``report/``         ``layout.rpt`` (the table's fields), setup and hold paths
                     at each corner, the router's violations, the extracted

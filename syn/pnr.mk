@@ -86,8 +86,8 @@ PNR_PINS_tmo_lms_pred := $(PNR_PINS_WIDE)
 PNR_UTILIZATION_tmo_lms_dc  := 25
 PNR_UTILIZATION_tmo_lms_pre := 18
 
-# A shell holds few cells and many ports (tmo_aln: 1,582 cells and 1,636
-# port bits; tmo_lms_mac: 21,752 and 21,684), so its die is set by its edge,
+# A shell holds few cells and many ports (tmo_aln: 1,573 cells and 1,636
+# port bits; tmo_lms_mac: 21,697 and 21,684), so its die is set by its edge,
 # not by its cells: the larger shells take every track and all of them a low
 # utilization.
 PNR_PINS_tmo_bfg_shell       := $(PNR_PINS_WIDE)
