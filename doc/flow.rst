@@ -837,11 +837,10 @@ unit's module, parameters and macros, and ``PNR_UTILIZATION_<unit>`` and
 ``PNR_DENSITY_<unit>`` its core utilization (40% by default) and placement
 density (0.60). ``PNR_PINS_<unit>`` adds options to the pin placement.
 ``make pnr`` lays out one unit at a time, and each flow takes three threads
-(``PNR_THREADS``). One unit's layout took 21 to 30 seconds with the
-machine nearly idle (three units) and 90 to 2,015 seconds under a load of
-about 20 to 70 from other work (the others), as the last column of the
-README's table gives (``make pnr-<unit>``), and synthesis and the proof up
-to 36 and 50 seconds more.
+(``PNR_THREADS``). In the ``make pnr`` run of the README's table, beside a
+CI run at a load of about 9 to 15, one unit's layout took 40 to 188
+seconds, synthesis up to 12 seconds more and the proof up to 54, and the
+whole run 3,735 seconds.
 
 The pre-pass, the coefficient change and the prediction of ``tmo_lms_core``
 sit between its sequencer and its multiplier array and have 7,261, 8,050 and
@@ -858,8 +857,13 @@ clock tree may add. The repair stopped at 4,185 and 2,789 buffers with about
 (by up to 106 ps), ``tmo_lms_pre`` setup as well by 0.7 ps. For these two
 units ``syn/pnr_hold.tcl`` repairs hold once more after the clock tree, with
 a budget of 100% of the cells (``PNR_HOLD_BUFFERS_<unit>``). That added
-4,850 and 5,953 buffers, which count in the table's cells, although the full
-build would not need most of them (see the port delays below).
+4,850 and 5,953 buffers in an earlier run, which count in the table's cells,
+although the full build would not need most of them (see the port delays
+below). ``tmo_cap`` and the shells of ``tmo_bfg``, ``tmo_cnv`` and
+``tmo_lms_mac`` take the same second repair. ``tmo_cap`` missed hold at the
+fast corner by 17.4 ps without it, when its repair stopped at its limit of
+1,593 buffers, and the shells of ``tmo_bfg`` and ``tmo_cnv`` by 90.2 and
+57.0 ps.
 
 Corners and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -870,20 +874,23 @@ a third of the period (671 ps) and a minimum of 20 ps, in and out. The clock
 of 2,034 ps carries 60 ps of setup and 20 ps of hold uncertainty.
 
 Note that the port delays count from the ideal clock edge, while the unit's
-registers see the clock after its own tree, 67 ps in ``tmo_div``, 160 to
-187 ps in ``tmo_cnv_bank`` and 135 to 323 ps in ``tmo_cap`` (``make pnr``).
+registers see the clock after its own tree, up to 62 ps in ``tmo_div``,
+161 ps in ``tmo_cnv_bank``, 224 ps in the shell of ``tmo_lms_core`` and
+292 ps in ``tmo_cap`` at the slow corner (the paths of the setup and hold
+reports of ``make pnr``).
 At the top the neighbouring registers sit on the same tree. A unit laid out
 alone therefore times its input paths about one tree latency too short, which is pessimistic
 for hold and optimistic for setup, and its output paths the other way round.
 In ``tmo_cap`` the input hold paths missed by up to 238 ps until the start
 index and count were loaded straight from the ports into registers with no
-logic in front, and even now its hold repair uses nearly its whole buffer
-budget on about 380 port bits. ``tmo_lms_pred`` needs thousands of hold buffers on its inputs that the full
-build would not. Against that, a third of the period is more than a neighbour
+logic in front, and its hold repair now needs a second pass with a larger
+budget (see above), as do ``tmo_lms_pre``, ``tmo_lms_pred`` and the shells
+of ``tmo_bfg``, ``tmo_cnv`` and ``tmo_lms_mac``, which need thousands of hold
+buffers on their inputs that the full build would not. Against that, a third of the period is more than a neighbour
 needs that drives the port straight from a register, as the multiplier array
 does for the engine's sub-units. Which of the two wins on a given path is
-not known until the units are laid out together, and the worst setup path of
-21 of the 27 units laid out starts at a port.
+not known until the units are laid out together, and the worst setup path at
+the slow corner of 29 of the 35 units laid out starts or ends at a port.
 
 The reset differs between the top and a unit. At the top, ``rst_n`` only
 reaches the reset synchronizer and is a false path. A unit laid out alone
@@ -1162,10 +1169,11 @@ measured.
 Run time
 ~~~~~~~~
 
-A clean run of ``.ci/run`` on this tree took 5,056 s on the 8-core machine,
-beside synthesis, gate-level and long-run jobs: lint, test and elab 3,448 s,
-coverage 1,430 s with formal (434 s) beside it, and mutants 178 s. A clean
-run took 68 minutes before the
+A clean run of ``.ci/run`` on this tree took 2,909 s on the 8-core machine,
+beside a ``make pnr`` run: lint, test and elab 1,965 s, coverage 817 s with
+formal (283 s) beside it, and mutants 127 s. An earlier tree took 5,056 s
+beside synthesis, gate-level and long-run jobs, and 2,353 s on the idle
+machine. A clean run took 68 minutes before the
 parts were overlapped and the builds below were trimmed (lint, test and elab
 38, coverage 12 to 15, formal 6, mutants 9 to 10). We then measured the
 parts on the same machine, shared with other work at a load average of 15

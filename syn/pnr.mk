@@ -108,8 +108,8 @@ PNR_PIN_LAYERS_V_tmo_lms_mac_shell := M5 M7
 # stopped at 2,789 and 4,185 with 1,469 and 1,480 ends still missing), so
 # syn/pnr_hold.tcl repairs them again with a budget of
 # PNR_HOLD_BUFFERS_<unit> percent of the cells. tmo_cap is the same: its
-# repair stopped at its limit of 1,593 buffers with 7 input ends 17 ps short
-# at the fast corner (capture start index and shift).
+# repair stopped at its limit of 1,593 buffers with input ends up to 17.4 ps
+# short at the fast corner (the capture start index and shift).
 PNR_HOLD_BUFFERS_tmo_lms_pred := 100
 PNR_HOLD_BUFFERS_tmo_lms_pre  := 100
 PNR_HOLD_BUFFERS_tmo_cap      := 100
