@@ -75,7 +75,7 @@ def read_boxed(path, boxes, top):
 
 
 def evert(design, top):
-    # Every instance of a box: drop its clock and turn its pins into ports.
+    # Every instance of a box: turn its pins into ports.
     module = design.top_module()
     box_types = set()
     for _, cell in list(module.cells_.items()):
@@ -153,11 +153,8 @@ def loads(module):
     return read
 
 
-def buffer_shared(module, buffer):
-    # The layout and the proof read no assign, and an alias between two ports
-    # reads as two drivers: an output bit that is also a bit of an input or of
-    # an earlier output gets a buffer of its own.
-    cell_type, in_pin, out_pin = buffer.split()
+def free_bit(module):
+    # The first net number that no net, port or cell pin of the module uses
     used = set()
     for net in module["netnames"].values():
         used.update(bit for bit in net["bits"] if not isinstance(bit, str))
@@ -166,7 +163,15 @@ def buffer_shared(module, buffer):
     for cell in module["cells"].values():
         for bits in cell["connections"].values():
             used.update(bit for bit in bits if not isinstance(bit, str))
-    next_bit = max(used, default=1) + 1
+    return max(used, default=1) + 1
+
+
+def buffer_shared(module, buffer):
+    # The layout and the proof read no assign, and an alias between two ports
+    # reads as two drivers: an output bit that is also a bit of an input or of
+    # an earlier output gets a buffer of its own.
+    cell_type, in_pin, out_pin = buffer.split()
+    next_bit = free_bit(module)
     taken = set()
     for port in module["ports"].values():
         if port["direction"] == "input":
@@ -201,10 +206,8 @@ def cut(design, top, record_path, buffer):
     with tempfile.TemporaryDirectory() as folder:
         data = rename_ports(to_json(design, folder), top)
         module = data["modules"][top]
-        wires = wire_ports(module)
-        removed_outputs = {}
-        for name, sources in wires.items():
-            removed_outputs[name] = sources
+        removed_outputs = wire_ports(module)
+        for name in removed_outputs:
             del module["ports"][name]
         read = loads(module)
         removed_inputs = {}
@@ -217,7 +220,7 @@ def cut(design, top, record_path, buffer):
         with open(record_path, "w") as handle:
             json.dump({"top": top, "inputs": removed_inputs, "outputs": removed_outputs},
                       handle, indent=1, sort_keys=True)
-        kept = [port for port in module["ports"].values()]
+        kept = list(module["ports"].values())
         print("pnr_cut: %s keeps %d input and %d output bits, leaves out %d and %d"
               % (top, sum(len(p["bits"]) for p in kept if p["direction"] == "input"),
                  sum(len(p["bits"]) for p in kept if p["direction"] == "output"),
@@ -235,12 +238,7 @@ def restore(design, top, record_path, buffer):
     with tempfile.TemporaryDirectory() as folder:
         data = to_json(design, folder)
         module = data["modules"][top]
-        used = set()
-        for port in module["ports"].values():
-            used.update(bit for bit in port["bits"] if not isinstance(bit, str))
-        for net in module["netnames"].values():
-            used.update(bit for bit in net["bits"] if not isinstance(bit, str))
-        next_bit = max(used, default=1) + 1
+        next_bit = free_bit(module)
         for name, width in sorted(record["inputs"].items()):
             if name in module["ports"]:
                 sys.exit("pnr_cut: the routed netlist already has port %s" % name)
