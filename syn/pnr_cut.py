@@ -177,7 +177,6 @@ def buffer_shared(module, buffer):
         if port["direction"] == "input":
             taken.update(bit for bit in port["bits"] if not isinstance(bit, str))
     count = 0
-    added = 0
     for name in sorted(module["ports"]):
         port = module["ports"][name]
         if port["direction"] != "output":
@@ -195,11 +194,9 @@ def buffer_shared(module, buffer):
                     "connections": {in_pin: [bit], out_pin: [next_bit]}}
                 bits[index] = next_bit
                 next_bit += 1
-                added += 1
             taken.add(bits[index])
         port["bits"] = bits
         module["netnames"][name] = {"hide_name": 0, "bits": bits, "attributes": {}}
-    return added
 
 
 def cut(design, top, record_path, buffer):
